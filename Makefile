@@ -1,0 +1,85 @@
+# Chimbote-DAQ checks and builds
+
+SHELL := /bin/bash
+.SHELLFLAGS := -eu -o pipefail -c
+
+TOP ?= cbd_top
+BUILDS ?= large small
+BUILD_DIR ?= build
+NPROC ?= $(shell nproc)
+PYTHON ?= python3
+VERILATOR ?= verilator
+YOSYS ?= yosys
+SBY ?= sby
+RUMUR ?= rumur
+CC ?= cc
+LINT_WAIVERS ?= rtl/lint_waivers.vlt
+FORMAL_DIR ?= dv/formal
+MODEL_DIR ?= dv/murphi
+TEST_ARGS ?=
+MUTANT_ARGS ?=
+
+export TMPDIR := /tmp
+
+LINT_TARGETS := $(BUILDS:%=lint-%)
+ELAB_TARGETS := $(BUILDS:%=elab-%)
+
+.PHONY: all lint test elab formal model mutants synth clean top-present
+.PHONY: $(LINT_TARGETS) $(ELAB_TARGETS)
+
+all: lint test elab
+
+top-present:
+	@test -f rtl/$(TOP).sv || { echo "FAIL rtl/$(TOP).sv does not exist yet, nothing to check"; exit 1; }
+
+# Verilator and slang on every shipped build
+lint: $(LINT_TARGETS)
+
+$(LINT_TARGETS): lint-%: top-present
+	$(VERILATOR) --lint-only -Wall $(LINT_WAIVERS) --top-module $(TOP) -f rtl/cbd_$*.f
+	$(YOSYS) -q -p "read_slang -f rtl/cbd_$*.f --top $(TOP) -Werror"
+
+test:
+	$(PYTHON) dv/run_tests.py -j $(NPROC) $(TEST_ARGS)
+
+# Latches, loops, undriven and multiply driven nets
+elab: $(ELAB_TARGETS)
+
+$(ELAB_TARGETS): elab-%: top-present
+	@mkdir -p $(BUILD_DIR)/elab
+	@echo "elab $*, log in $(BUILD_DIR)/elab/$*.log"
+	@$(YOSYS) -q -l $(BUILD_DIR)/elab/$*.log \
+	    -p "read_slang -f rtl/cbd_$*.f --top $(TOP); hierarchy -check -top $(TOP); script syn/elab.ys" \
+	  || { echo "FAIL elab $*"; exit 1; }
+
+# Every proof must pass, an undecided one fails
+formal:
+	@proofs=$$(ls $(FORMAL_DIR)/*.sby 2>/dev/null) || { echo "FAIL no proofs in $(FORMAL_DIR)"; exit 1; }; \
+	mkdir -p $(BUILD_DIR)/formal; \
+	for proof in $$proofs; do \
+	  $(SBY) -f -d $(BUILD_DIR)/formal/$$(basename $$proof .sby) $$proof; \
+	done
+
+# Murphi models, outside CI
+model:
+	@command -v $(RUMUR) >/dev/null || { echo "FAIL $(RUMUR) not found (Debian package rumur)"; exit 1; }
+	@models=$$(ls $(MODEL_DIR)/*.m 2>/dev/null) || { echo "FAIL no models in $(MODEL_DIR)"; exit 1; }; \
+	mkdir -p $(BUILD_DIR)/model; \
+	for model in $$models; do \
+	  name=$(BUILD_DIR)/model/$$(basename $$model .m); \
+	  $(RUMUR) $$model --output $$name.c; \
+	  $(CC) -std=c11 -O2 -mcx16 -o $$name $$name.c -lpthread; \
+	  $$name; \
+	done
+
+mutants:
+	$(PYTHON) dv/mutants/run.py $(MUTANT_ARGS)
+
+# Placeholder until the synthesis scripts land
+synth:
+	@echo "FAIL synth is not written yet"
+	@exit 1
+
+clean:
+	rm -rf $(BUILD_DIR)/test $(BUILD_DIR)/elab $(BUILD_DIR)/formal $(BUILD_DIR)/model \
+	  $(BUILD_DIR)/mutants $(BUILD_DIR)/synth

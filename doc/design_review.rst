@@ -1,0 +1,155 @@
+Design review record
+====================
+
+The plan was reviewed twice before the RTL was written, by reviewers who had only the requirements and the
+plan. They worked concrete cases through it and reported the faults they could show. Each row gives the
+failing case, its severity, the fix that went into the design, and the test or run that covers it. Test
+names are those of ``dv/tests.txt`` (``make test``), unit testbenches and ``make formal`` or ``make model``.
+
+First review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 30 22
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - Every link silent: each leaf offered an unbounded bound, W ran away, empty frames closed without end
+       and revived singles were all late. Stop had no final watermark.
+     - serious
+     - A silent leaf offers local time minus ``LATENESS``. At a stop every leaf offers the stop time plus the
+       close delay once its FIFO is empty.
+     - ``silent_midframe``, ``merge`` unit test, ``make model`` (watermark model)
+   * - 2
+     - Start an hour after the time base was set: epochs cleared to zero put singles in the past, and W
+       started at zero crawled 2^31 units per round trip.
+     - serious
+     - Time is extended to the value nearest local time until a link's first epoch word. W starts at
+       ``FRAME_START``, and a start with ``FRAME_START`` behind local time is refused.
+     - ``far_start``, ``time_wrap``
+   * - 3
+     - A late event for frame k during its close was counted after bank k was read, so it landed two frames
+       later or vanished.
+     - serious
+     - Two-step close: the close marker marks k closed (later events count as ``range``), and the bank is
+       flushed and read only after the marker has left the last stage and every event pipeline has drained.
+     - ``silent_midframe``, ``stress_all_16ns``
+   * - 4
+     - Frame settings armed mid-frame were used for the frame already running, and a truncated frame was
+       corrected with its programmed length.
+     - serious
+     - Frame length, ``T_REF`` and R are bound to each frame in its descriptor when its boundary is computed.
+       A truncated frame's descriptor carries its actual end.
+     - ``apply_frame``, ``decay``, ``decay`` unit test
+   * - 5
+     - Ring full was judged against the write pointer, so records buffered or in flight could overwrite unread
+       slots.
+     - serious
+     - An allocation pointer that advances on acceptance decides full. The write pointer follows responses.
+     - ``dma`` unit test (ring nearly full with bursts outstanding), ``dma_backpressure``
+   * - 6
+     - A ring shrunk mid-run let bursts run past the ring end.
+     - serious
+     - Ring base and size are writable only while acquisition is stopped and the DMA is idle.
+     - ``regs``, ``ctrl`` unit test
+   * - 7
+     - An error response on one burst with another outstanding exposed bad slots or lost records uncounted.
+     - serious
+     - The DMA stops, holds the write pointer at the failed burst, counts every later record as lost and
+       interrupts until cleared.
+     - ``dma`` unit test, ``dma_backpressure``
+   * - 8
+     - The root checked lateness against the last released single, so a revived link's single slipped in
+       behind the published W.
+     - serious
+     - The root compares every single's full key with the W it has already published.
+     - ``merge`` unit test (revival racing W), ``make formal`` (merge order), ``make model`` (pipeline model)
+   * - 9
+     - W bypassed the root and qualification registers, so windows closed before their members arrived.
+     - serious
+     - W travels in the stream with the singles, through the same registers and stalls.
+     - ``sorter`` unit test assertion, ``poisson_basic_*``
+   * - 10
+     - The prompt window did not slide and only openers were delayed.
+     - serious
+     - Every qualified single opens its own prompt window and enters the delay line.
+     - ``chain_*``, ``triple_*``, ``window_edge``, ``sorter`` unit test
+   * - 11
+     - x1 needs 49 bits of ticks, more than a 40-bit operand covers.
+     - serious
+     - The serial operand takes as many words as it needs, and R has a 32-bit mantissa with a shift.
+     - ``decay`` unit test
+   * - 12
+     - Frame statistics received more updates per cycle than one read-modify-write could take.
+     - serious
+     - Narrow accumulators per module and kind, swept into the RAM.
+     - ``throughput_ref_*``
+   * - 13
+     - The window join fed a 56-bit opener time back every cycle.
+     - serious
+     - Gaps are computed feed-forward and each entry keeps a narrow saturating age.
+     - ``sorter`` unit test (one item per cycle), ``make synth`` (not yet run)
+   * - 14
+     - Lane sweeps and stream updates shared one RAM port, so lane accumulators wrapped during a long drain.
+     - serious
+     - Separate lane-fed and stream-fed counter RAMs.
+     - ``overflow``
+   * - 15
+     - Under ``all`` the outcomes waited on pair-by-pair checks and missed the latency bound.
+     - serious
+     - Outcomes come from per-entry flags set in parallel. Records are queued apart and never stall the sorter.
+     - ``throughput_ref_all`` (latency)
+   * - C
+     - Under ``all`` at 4 ns and 16 ns with every pair accepted, records exceed one beat per cycle.
+     - conflict
+     - The no-loss target is measured on the reference scan. On the stress scan records beyond the bus are
+       dropped and counted.
+     - ``stress_all_4ns``, ``stress_all_16ns``
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 30 22
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - S1
+     - A link whose every word is rejected (a corrupted epoch after a wrap) kept restarting its silence
+       timer, so it never went silent and held W for every link.
+     - serious
+     - Only words accepted in time order restart the silence timer or revive a link.
+     - ``bad_epoch_link``, ``make model`` (watermark model)
+   * - S2
+     - A start with ``FRAME_START`` more than 37 ms ahead left leaf bounds 2^32 units behind W, which broke the
+       37-bit key order.
+     - serious
+     - A leaf raises any bound below the W it last saw to that W, and late tokens carry that W as key.
+     - ``far_start``, ``merge`` unit test
+   * - S3
+     - A full delayed window had no rule, and a stall for it would deadlock because W travels with the stream.
+     - serious
+     - A single due to open a delayed window at a full buffer is skipped and counted, and the stream never
+       waits.
+     - ``sorter`` unit test (delayed window burst)
+   * - S4
+     - Frame settings armed for the next frame after its descriptor was built took effect a frame late.
+     - serious
+     - An arm with ``APPLY_TIME`` at or before B(k+1) rebinds frame k+1 while the merge holds its release at
+       B(k+1).
+     - ``apply_frame_next``
+   * - S5
+     - The policy and table used near ``APPLY_TIME`` depended on when heartbeats moved W.
+     - serious
+     - The root publishes W = ``APPLY_TIME`` before the apply marker, and the sorter resolves every window that
+       ends before ``APPLY_TIME`` before loading the new set.
+     - ``apply_policy``, ``merge`` unit test

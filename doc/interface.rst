@@ -1,0 +1,834 @@
+Chimbote-DAQ interface specification
+====================================
+
+Chimbote-DAQ is a coincidence front end for a time-of-flight PET scanner. Singles arrive from up to 32
+detector modules on AXI4-Stream links. The block merges them into one stream in time order, pairs them into
+prompt and delayed coincidences, writes the pairs to a list-mode ring in host memory, and writes one set of
+frame records per frame to a second ring. Every single that enters the block is counted under exactly one
+outcome in exactly one frame, and each frame record also carries busy ticks per stage.
+
+This document gives everything that can be seen at the ports and registers. A reference model and the tests
+are written from it without the RTL.
+
+Builds
+------
+
+The top module ``cbd_top`` has three build parameters.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Large build
+     - Small build
+     - Formal build
+   * - ``NUM_LINKS`` (power of two)
+     - 32
+     - 8
+     - 4
+   * - ``WINDOW_DEPTH`` (prompt and delayed window entries)
+     - 32
+     - 16
+     - 4
+   * - ``DELAY_DEPTH`` (delay line entries)
+     - 128
+     - 64
+     - 8
+   * - Rated singles
+     - 256 Mcps
+     - 64 Mcps
+     -
+
+The file lists are ``rtl/cbd_large.f`` and ``rtl/cbd_small.f``. ``AXIL_ADDR_W`` (default 16) sets the register
+address width.
+
+Clock, reset and time
+---------------------
+
+The block has one clock ``i_clk`` (450 MHz) and one synchronous active-low reset ``i_rst_n``. A tick is one
+cycle of ``i_clk``. The local time base counts ticks in 49 bits. Every time in the block, on the links and in
+the records is a 56-bit count of time units of 1/128 tick, so a time unit is about 17.4 ps and the time base
+in units is the tick count followed by seven zero bits.
+
+All time compares are modular. Time a is earlier than time b when the 56-bit difference a - b has its top bit
+set. This is exact while every live time lies within 2^55 units (about 7 days) of the others, so the 56-bit
+wrap is an ordinary case. Tick values (49 bits) compare the same way with a 49-bit difference.
+
+Reset clears every register to its reset value, stops acquisition and empties every buffer. While
+``i_rst_n`` is low no port accepts a transfer: ``o_link_tready``, ``o_axil_awready``, ``o_axil_wready``,
+``o_axil_arready`` and ``o_axi_bready`` are low, and ``o_axil_bvalid``, ``o_axil_rvalid``,
+``o_axi_awvalid`` and ``o_axi_wvalid`` are low. The first cycle after reset ends, the register slave can
+accept an access. The block has one reset for its single clock domain, so no part of it can be reset alone.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``i_clk``
+     - in
+     - 1
+     - Clock
+   * - ``i_rst_n``
+     - in
+     - 1
+     - Synchronous reset, active low
+   * - ``i_link_tvalid``
+     - in
+     - ``NUM_LINKS``
+     - Link word valid, one bit per link
+   * - ``o_link_tready``
+     - out
+     - ``NUM_LINKS``
+     - Link ready. High while acquisition runs and the link is enabled
+   * - ``i_link_tdata``
+     - in
+     - ``NUM_LINKS`` x 64
+     - Link word
+   * - ``i_time_sync``
+     - in
+     - 1
+     - Time synchronisation pulse, one cycle, synchronous to ``i_clk``
+   * - ``i_axil_*`` / ``o_axil_*``
+     - 
+     - 
+     - AXI4-Lite slave: AW (``awvalid``, ``awready``, ``awaddr``), W (``wvalid``, ``wready``,
+       ``wdata`` 32, ``wstrb`` 4), B (``bvalid``, ``bready``, ``bresp``), AR (``arvalid``, ``arready``,
+       ``araddr``), R (``rvalid``, ``rready``, ``rdata`` 32, ``rresp``)
+   * - ``o_axi_aw*``
+     - out
+     - 
+     - AXI4 write address: ``awvalid``, ``awid`` (4, always 0), ``awaddr`` (64), ``awlen`` (8),
+       ``awsize`` (3, always 4), ``awburst`` (2, always INCR), ``awcache`` (4, always 0011),
+       ``awprot`` (3, always 0), with ``i_axi_awready``
+   * - ``o_axi_w*``
+     - out
+     - 
+     - AXI4 write data: ``wvalid``, ``wdata`` (128), ``wstrb`` (16, all ones), ``wlast``, with
+       ``i_axi_wready``
+   * - ``i_axi_b*``
+     - in
+     - 
+     - AXI4 write response: ``bvalid``, ``bid`` (4), ``bresp`` (2), with ``o_axi_bready``
+   * - ``o_irq``
+     - out
+     - 1
+     - Interrupt, the OR of the enabled bits of ``IRQ_STATUS``
+
+The block has no read channels on its AXI4 master.
+
+Link words
+----------
+
+Each link carries 64-bit words, one per TVALID and TREADY cycle. Bits [63:62] give the kind of word.
+
+.. list-table::
+   :header-rows: 1
+
+   * - [63:62]
+     - Word
+     - Fields
+   * - 00
+     - single
+     - [61] pile-up flag, [60:50] crystal index, [49:40] energy, [39:0] time bits 39:0
+   * - 01
+     - epoch
+     - [15:0] time bits 55:40. Bits [61:16] must be zero
+   * - 10
+     - heartbeat
+     - [61:40] ASIC dead ticks since the previous heartbeat, [39:0] time bits 39:0
+   * - 11
+     - reserved
+     - Discarded and counted as malformed
+
+The link index is the module index, so a single's module is the link it arrived on.
+
+The link contract
+~~~~~~~~~~~~~~~~~
+
+A link sends its words in non-decreasing time. A heartbeat at time h promises that no later single from
+that link is earlier than h (a single at exactly h may still follow). The ASIC sends an epoch word before the
+first word after its 40-bit time wraps. The heartbeat lateness bound ``LATENESS`` (register, ticks) is the
+largest lag of a link's words behind the local time base, so no word from a healthy link is earlier than
+local time minus ``LATENESS`` when it arrives. A link that revives after silence obeys the same bound.
+The block does not rely on the contract for safety: a link that breaks it loses its own singles (as
+``order`` or ``late``) and never blocks the others for longer than ``SILENT_TIMEOUT``.
+
+Ingress rules
+~~~~~~~~~~~~~
+
+``o_link_tready`` is high whenever acquisition runs and the link is enabled, so a detector is never stalled.
+
+Until a link's first epoch word after start, the 40-bit time of each word is extended to the 56-bit value
+nearest the local time base. From the first epoch word on, it is extended with the link's epoch register.
+
+An epoch word e is accepted when the interval of times it names lies within 2^38 units of local time: e
+equals the epoch (bits 55:40) of local time, or e is one above it and the low 40 bits of local time are at
+least 2^40 - 2^38, or e is one below it and the low 40 bits of local time are below 2^38. Any other epoch
+word, an epoch word with a nonzero bit in [61:16], and a reserved word are malformed.
+
+A single or heartbeat whose extended time is earlier than the time of the link's previous accepted single
+or heartbeat is an order error. The single is dropped with outcome ``order``. The heartbeat is dropped and
+counted as malformed. A word at exactly the previous time is in order.
+
+Each link has a 64-entry FIFO. A single that finds it full is dropped with outcome ``overflow``. Epoch
+and heartbeat words are never dropped for a full FIFO.
+
+Malformed words are counted per link in ``MALFORMED[n]``. They do not count under any outcome.
+
+ASIC dead ticks of every accepted heartbeat are added to the link's dead-tick counter in the frame of the
+heartbeat's own time.
+
+Silence
+~~~~~~~
+
+A link is declared silent when no accepted word has arrived for ``SILENT_TIMEOUT`` cycles and its FIFO is
+empty. Words rejected as malformed or out of order do not restart the timer. A disabled link, and every link
+once acquisition stops, is declared silent as soon as its FIFO is empty. The next accepted word revives the
+link. While a link is silent its leaf in the merge offers local time minus ``LATENESS`` as its bound. A
+single that a revived link sends earlier than what the merge has already released is counted ``late``.
+
+Merge order and the watermark
+-----------------------------
+
+Singles leave the merge in (time, link index) order. The watermark W is the greatest key below which every
+link has proved that nothing more can come, and it never decreases. At start W is ``FRAME_START``. A single
+is released once W has passed it. A single whose key is below the W that the merge has already published is
+counted under outcome ``late`` in the frame of its own time and never released, so late singles are never
+reordered into the stream.
+
+A silent link offers local time minus ``LATENESS``, and at a stop every link offers the stop time plus the
+close delay once its FIFO is empty, so W always stays finite and the last frame always closes.
+
+A single that is 2^31 units (about 37 ms) or more ahead of W waits in its leaf until W comes within that
+distance. Its link then holds back the rest of its words, and its FIFO can overflow.
+
+Release bound
+~~~~~~~~~~~~~
+
+With no link silent and the sorter ready, a single reaches its decision (both windows resolved and its
+outcome counted) within ``LATENESS`` + ``DELAY`` + 64 cycles of arriving at its link port, where
+``DELAY`` is taken in ticks. The merge releases a single within the number of cycles given in the
+architecture document once W has passed it.
+
+Coincidence rules
+-----------------
+
+Qualification
+~~~~~~~~~~~~~
+
+A single is qualified when ``ENERGY_LOW`` <= energy <= ``ENERGY_HIGH`` and, if ``PILEUP`` is set to
+reject, its pile-up bit is clear. A single outside the energy window gets outcome ``energy`` even when it
+is also flagged for pile-up. A qualified single that is only flagged gets outcome ``pileup``.
+
+Prompt windows
+~~~~~~~~~~~~~~
+
+Every qualified single s opens its own prompt window. Its candidates are the later qualified singles x, in
+stream order, with x.time - s.time <= ``WINDOW`` (the edge is inclusive, so a single exactly ``WINDOW``
+units later is a candidate and one a unit further is not). Every pair within ``WINDOW`` is therefore
+examined in exactly one window, the window of its earlier single. With a 4 ns window and singles a at 0,
+b at 3 ns and c at 6 ns, a's window holds b and b's window holds c, so both a-b and b-c are examined.
+
+The prompt window buffer holds ``WINDOW_DEPTH`` open windows. A qualified single arriving when every entry
+holds a window that is still open gets outcome ``window_full``. It is still a candidate of the open windows,
+and it opens none.
+
+A window with k candidates is resolved by the multiples policy.
+
+.. list-table::
+   :header-rows: 1
+
+   * - k
+     - ``discard``
+     - ``highest``
+     - ``all``
+   * - 0
+     - no pair
+     - no pair
+     - no pair
+   * - 1
+     - the pair is checked
+     - the pair is checked
+     - the pair is checked
+   * - 2 or more (a multiple window)
+     - no pair
+     - the pair with the highest-energy candidate is checked, and a tie goes to the earlier candidate
+     - every (s, candidate) pair is checked
+
+A checked pair of modules a and b is accepted when bit max(a, b) of ``ACCEPT[min(a, b)]`` is set, and
+otherwise rejected for geometry. Each accepted pair becomes a prompt record.
+
+Outcome of a single
+~~~~~~~~~~~~~~~~~~~
+
+Every single that enters the block gets exactly one outcome in exactly one frame.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Outcome
+     - Rule
+   * - ``overflow``
+     - dropped at a full link FIFO
+   * - ``order``
+     - earlier than its link's previous accepted word
+   * - ``late``
+     - below the watermark already published by the merge
+   * - ``energy``
+     - outside the energy window
+   * - ``pileup``
+     - flagged for pile-up while pile-up is rejected, inside the energy window
+   * - ``window_full``
+     - qualified, arrived at a prompt window buffer full of open windows
+   * - ``paired``
+     - in at least one accepted prompt pair, as either member
+   * - ``geometry``
+     - not paired, in at least one checked prompt pair
+   * - ``multiple``
+     - neither of the above, and in a multiple prompt window as opener or candidate
+   * - ``unpaired``
+     - none of the above
+   * - ``range``
+     - replaces the outcome above when the single's frame is not open when it is counted
+
+Delayed coincidences do not affect outcomes.
+
+Delayed windows
+~~~~~~~~~~~~~~~
+
+Every qualified single d also enters the delay line, carrying the ``WINDOW`` and ``DELAY`` that were active
+when it entered. When the live stream reaches d.time + ``DELAY``, d opens a delayed window whose candidates
+are the later live qualified singles x with d.time + ``DELAY`` <= x.time <= d.time + ``DELAY`` +
+``WINDOW``. The delayed window is resolved by the same multiples policy and table, and each accepted pair
+becomes a delayed record. ``DELAY`` must exceed ``WINDOW``, so no pair is both prompt and delayed.
+
+A single gets no delayed window, and is counted once under ``delay_skip`` for its module in its own frame,
+when the delay line is full, when its delayed window would open before the previous one (possible only after
+``DELAY`` decreases), or when the delayed window buffer is full of open windows when it is due.
+
+Records
+~~~~~~~
+
+Records are formed as follows. Under ``all``, a prompt pair is formed as soon as its later single arrives.
+Under ``discard`` and ``highest``, the pair is formed when the window is resolved. Up to four pair records
+can be formed in one cycle, and one per cycle goes to the list-mode ring. Pairs beyond that, and pairs that
+find the record queue full, are dropped and counted under ``lost_buffer`` in the frame of the earlier single.
+The sorter never waits for the host.
+
+Statistics count pairs, not records: every accepted pair counts, whether its record is written or lost.
+
+Frames
+------
+
+Frame boundaries are tick-aligned. Frame 0 starts at ``FRAME_START``, and B(j+1) = B(j) + L(j), where L(j)
+is the frame length bound to frame j, from 450,000 ticks (1 ms) to 2^40 - 2^23 ticks. Every counter is 40
+bits, so none can wrap within a frame.
+
+Every single, and every lost single, is counted in the frame of its own timestamp, never by its arrival at
+the block. A pair counts in the frame of its earlier single. ASIC dead ticks count in the frame of the
+heartbeat's time. FIFO-full ticks, silent ticks, sorter stall ticks and DMA stall ticks count in the frame
+that contains the local time of the cycle.
+
+Two frames are open at a time. Frame k closes in two steps. When W passes B(k+1) + the close delay (32767 +
+1024 + 1 time units, which is the largest ``DELAY`` plus the largest ``WINDOW``), frame k stops taking
+events. Any later event whose time lies in frame k or earlier (stale), or at or after B(k+2) (ahead), is
+counted under ``range`` in the nearest open frame. When everything before the close has been counted, the
+frame's counters are read, cleared, and written as frame records, and only then does frame k+2 open. If W
+jumps over several frames, each closes in turn and gets its own records. The merge holds back every single
+at or after B(k+2) until frame k+2 is open.
+
+Frame settings (frame length, ``T_REF`` and R) are bound to frame j when B(j) is computed, from the newest
+set whose ``APPLY_TIME`` is at or before B(j). An arm whose ``APPLY_TIME`` is at or before B(k+1) while W is
+still before B(k+1) rebinds frame k+1.
+
+Per-module counters
+~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Item
+     - Counter
+     - Unit
+   * - 0 to 10
+     - outcomes ``overflow``, ``order``, ``late``, ``energy``, ``pileup``, ``paired``, ``geometry``,
+       ``multiple``, ``unpaired``, ``window_full``, ``range``
+     - singles
+   * - 11
+     - ``delay_skip``, delayed windows skipped
+     - singles
+   * - 12
+     - ASIC dead ticks
+     - ticks
+   * - 13
+     - FIFO-full ticks (cycles the link FIFO is full)
+     - ticks
+   * - 14
+     - silent ticks (cycles the link is silent)
+     - ticks
+   * - 16
+     - qualified singles
+     - singles
+   * - 17
+     - prompts, accepted prompt pairs (once per module of the pair, once for a same-module pair)
+     - pairs
+   * - 18
+     - delayeds, accepted delayed pairs (counted the same way)
+     - pairs
+   * - 19
+     - multiples, multiple prompt windows by the opener's module
+     - windows
+
+Items 0 to 10 of all modules add up to the number of singles that arrived in the frame, by their own time
+(a single counted as ``range`` is in the nearest open frame instead).
+
+Global counters
+~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Item
+     - Counter
+   * - 0
+     - sorter stall ticks: cycles the merge offers an item and the sorter cannot take it
+   * - 1
+     - DMA stall ticks: cycles with ``o_axi_awvalid`` or ``o_axi_wvalid`` high and its ready low
+   * - 2
+     - list-mode records lost for a full buffer (record queue or DMA buffer)
+   * - 3
+     - list-mode records lost for a full ring
+   * - 4
+     - list-mode records lost after a bus error
+
+Decay correction
+~~~~~~~~~~~~~~~~
+
+Each frame carries a decay factor F = 2^x1 x g(x2) with x1 = (B(k) - ``T_REF``) x R and x2 = (frame end -
+B(k)) x R, where R is the reciprocal of the half-life in half-lives per tick, and g(x) = x ln2 / (1 -
+2^-x) with g(0) = 1. A truncated frame ends at its actual end. F is given as a 32-bit mantissa and an
+exponent, F = ``FACTOR_MANT`` x 2^``FACTOR_EXP``. The corrected value of a statistic is its raw count
+times F, given as the 72-bit product raw x ``FACTOR_MANT``, so the corrected value is that product times
+2^``FACTOR_EXP``. Its relative error against float64 is below 2^-22 for frames starting 0 to 32 half-lives
+after ``T_REF``. The decay corrector document gives the register format of R and the error budget.
+
+Record formats
+--------------
+
+Every record is 16 bytes, one 128-bit beat, with its kind in bits [127:124]. Reserved bits are zero.
+
+Pair record
+~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - [127:124]
+     - kind: 1 prompt, 2 delayed
+   * - [123:120]
+     - zero
+   * - [119]
+     - multiple: the pair came from a window with two or more candidates
+   * - [118:109]
+     - energy of b
+   * - [108:99]
+     - energy of a
+   * - [98:94]
+     - module of b
+   * - [93:89]
+     - module of a
+   * - [88:78]
+     - crystal of b
+   * - [77:67]
+     - crystal of a
+   * - [66:56]
+     - offset: b.time - a.time for a prompt pair, b.time - a.time - ``DELAY`` for a delayed pair
+   * - [55:0]
+     - time of a
+
+Single a is the earlier single of the pair, the opener of the window. Records leave in the order they are
+formed, which is not time order.
+
+Frame records
+~~~~~~~~~~~~~
+
+Each closed frame writes, in this order: one header, one times record, for every module from 0 to
+``NUM_LINKS`` - 1 its items 0 to 14 and 16 to 19 (19 records), the five global counters, and one trailer.
+That is 616 records per frame in the large build and 160 in the small build.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Record
+     - Bits
+     - Field
+   * - header (kind 8)
+     - [123:92]
+     - frame records lost since the previous header was written
+   * -
+     - [84]
+     - truncated: the frame ended at a stop
+   * -
+     - [83:52]
+     - frame index
+   * -
+     - [48:0]
+     - B(k), ticks
+   * - times (kind 9)
+     - [79:72]
+     - ``FACTOR_EXP``, signed
+   * -
+     - [71:40]
+     - ``FACTOR_MANT``
+   * -
+     - [39:0]
+     - frame length in ticks (the actual length of a truncated frame)
+   * - module counter (kind A)
+     - [123:119]
+     - module
+   * -
+     - [118:114]
+     - item (table of per-module counters)
+   * -
+     - [111:40]
+     - corrected value for items 16 to 19, zero for the others
+   * -
+     - [39:0]
+     - raw count
+   * - global counter (kind B)
+     - [118:114]
+     - item (table of global counters), module field zero
+   * -
+     - [39:0]
+     - raw count
+   * - trailer (kind C)
+     - [123:92]
+     - frame index
+   * -
+     - [91:76]
+     - number of records of this frame written, header and trailer included
+
+The frame record builder never waits for the host. When the frame ring or its buffer is full, that record
+and the rest of the frame's records are dropped, counted in ``FRAME_RECORDS_LOST``, and reported in the next
+header.
+
+Host rings
+----------
+
+Each ring is an array of ``SIZE`` 16-byte slots starting at ``BASE`` (16-byte aligned) in host memory.
+Hardware writes records at the write pointer ``WR_PTR`` and software reads from ``RD_PTR``, both in
+records. The ring is empty when they are equal. The block keeps one slot free, so a ring holds at most
+``SIZE`` - 1 records. A record is taken only if a slot is free for it, counting the records already buffered
+and in flight, so a record is never written over an unread slot. A list-mode record that finds the ring full
+is dropped and counted under ``lost_ring`` in its frame.
+
+Records are written in bursts of up to 16 beats. A burst never crosses a 4 KB boundary or the end of the
+ring. A burst is issued when 16 records of a ring are waiting or when the oldest waiting record has waited
+``FLUSH_TIMEOUT`` cycles. When both rings have a burst ready they take turns. Up to four bursts can be
+outstanding. ``WR_PTR`` advances past a burst only when its response returns OKAY, and responses return in
+order because every burst uses ID 0. Software may read slots up to ``WR_PTR`` and then write ``RD_PTR``.
+
+An error response (``bresp`` other than OKAY) stops the DMA. ``WR_PTR`` stays at the start of the failed
+burst, every record after it (in later bursts, buffered, or arriving while stopped) is dropped and counted
+under ``lost_bus`` in the frame that contains the local time, ``STATUS.DMA_ERROR`` and
+``IRQ_STATUS.DMA_ERROR`` are set, and the DMA waits until software writes ``COMMAND.DMA_ERROR_CLEAR``. It then
+continues at ``WR_PTR``.
+
+Registers
+---------
+
+Registers are 32 bits wide at byte addresses. Partial writes with ``wstrb`` other than all ones get SLVERR
+and change nothing. An unmapped address, a write to a read-only register, and each refused write below get
+SLVERR and change nothing. A read accepted in the same cycle as a write returns the value before the write.
+Reading the ``_LO`` word of a changing value (``TIME_NOW``, ``WMARK``) captures its ``_HI`` word, which the
+next read of ``_HI`` returns.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Description
+   * - 0x000
+     - ``ID``
+     - RO
+     - 0x43424430
+     - Block identifier
+   * - 0x004
+     - ``BUILD``
+     - RO
+     -
+     - [7:0] ``NUM_LINKS``, [15:8] ``WINDOW_DEPTH``, [31:16] ``DELAY_DEPTH``
+   * - 0x010
+     - ``CONTROL``
+     - RW
+     - 0
+     - [0] ``ENABLE``: write 1 to start acquisition, 0 to stop it
+   * - 0x014
+     - ``COMMAND``
+     - WO
+     -
+     - [0] ``ARM``, [1] ``TIME_LOAD``, [2] ``DMA_ERROR_CLEAR``; reads as zero
+   * - 0x018
+     - ``STATUS``
+     - RO
+     - 0
+     - [0] running, [1] stopping, [2] armed, [3] DMA idle, [4] DMA error, [5] frame closing
+   * - 0x020
+     - ``IRQ_STATUS``
+     - RW1C
+     - 0
+     - [0] applied, [1] arm refused, [2] frame written, [3] DMA error, [4] frame record lost, [5] time sync
+       mismatch, [6] stopped
+   * - 0x024
+     - ``IRQ_ENABLE``
+     - RW
+     - 0
+     - Same bits as ``IRQ_STATUS``
+   * - 0x030
+     - ``LINK_ENABLE``
+     - RW
+     - all ones
+     - One bit per link
+   * - 0x034
+     - ``SILENT_TIMEOUT``
+     - RW
+     - 4096
+     - [19:0] cycles, 64 or more
+   * - 0x038
+     - ``LATENESS``
+     - RW
+     - 1024
+     - [15:0] ticks
+   * - 0x03C
+     - ``FLUSH_TIMEOUT``
+     - RW
+     - 256
+     - [15:0] cycles
+   * - 0x040, 0x044
+     - ``TIME_SET_LO``, ``_HI``
+     - RW
+     - 0
+     - Time base load value, ticks [31:0] and [48:32]
+   * - 0x048, 0x04C
+     - ``TIME_NOW_LO``, ``_HI``
+     - RO
+     -
+     - Local time base, ticks
+   * - 0x050, 0x054
+     - ``WMARK_LO``, ``_HI``
+     - RO
+     -
+     - Published watermark W, time units [31:0] and [55:32]
+   * - 0x058
+     - ``FRAME_INDEX``
+     - RO
+     - 0
+     - Index k of the oldest open frame
+   * - 0x100, 0x104
+     - ``LM_BASE_LO``, ``_HI``
+     - RW
+     - 0
+     - List-mode ring base, bytes, 16-byte aligned
+   * - 0x108
+     - ``LM_SIZE``
+     - RW
+     - 0
+     - [23:0] list-mode ring size in records, 16 or more
+   * - 0x10C
+     - ``LM_RD_PTR``
+     - RW
+     - 0
+     - [23:0] software read pointer
+   * - 0x110
+     - ``LM_WR_PTR``
+     - RO
+     - 0
+     - [23:0] hardware write pointer
+   * - 0x120 to 0x130
+     - ``FR_BASE_LO``, ``FR_BASE_HI``, ``FR_SIZE``, ``FR_RD_PTR``, ``FR_WR_PTR``
+     -
+     -
+     - Frame ring, laid out as the list-mode ring
+   * - 0x200
+     - ``ENERGY``
+     - RW, shadow
+     - 0x03FF0000
+     - [9:0] ``ENERGY_LOW``, [25:16] ``ENERGY_HIGH``
+   * - 0x204
+     - ``PILEUP``
+     - RW, shadow
+     - 1
+     - [0] reject singles flagged for pile-up
+   * - 0x208
+     - ``WINDOW``
+     - RW, shadow
+     - 230
+     - [10:0] prompt window in time units, 1 to 1024 (230 units is 4 ns)
+   * - 0x20C
+     - ``DELAY``
+     - RW, shadow
+     - 14400
+     - [14:0] delayed window offset in time units, above ``WINDOW`` (14400 units is 250 ns)
+   * - 0x210
+     - ``POLICY``
+     - RW, shadow
+     - 0
+     - [1:0] multiples policy: 0 ``discard``, 1 ``all``, 2 ``highest``
+   * - 0x214, 0x218
+     - ``FRAME_LENGTH_LO``, ``_HI``
+     - RW, shadow
+     - 450,000,000
+     - Frame length in ticks, 40 bits
+   * - 0x21C, 0x220
+     - ``FRAME_START_LO``, ``_HI``
+     - RW, shadow
+     - 0
+     - Start of frame 0, ticks
+   * - 0x224, 0x228
+     - ``T_REF_LO``, ``_HI``
+     - RW, shadow
+     - 0
+     - Decay reference time, ticks
+   * - 0x22C
+     - ``RATE_MANT``
+     - RW, shadow
+     - 0
+     - R mantissa
+   * - 0x230
+     - ``RATE_SHIFT``
+     - RW, shadow
+     - 0
+     - [6:0] R = ``RATE_MANT`` x 2^-``RATE_SHIFT`` half-lives per tick
+   * - 0x234, 0x238
+     - ``APPLY_TIME_LO``, ``_HI``
+     - RW, shadow
+     - 0
+     - Apply time, ticks
+   * - 0x300 to 0x338
+     - active copies
+     - RO
+     -
+     - The settings in use, at the shadow offset plus 0x100
+   * - 0x400 + 4r
+     - ``ACCEPT[r]``
+     - RW, shadow
+     - all ones
+     - Acceptance row r: bit c accepts modules (r, c) for c >= r. Bits below the diagonal are stored and
+       ignored
+   * - 0x480 + 4r
+     - active ``ACCEPT[r]``
+     - RO
+     -
+     - The table in use
+   * - 0x800 + 4n
+     - ``MALFORMED[n]``
+     - RO
+     - 0
+     - Malformed words on link n since start, saturating
+   * - 0x880
+     - ``FRAME_RECORDS_LOST``
+     - RO
+     - 0
+     - Frame records lost since start, saturating
+   * - 0x884
+     - ``FRAMES_WRITTEN``
+     - RO
+     - 0
+     - Frames whose records were written since start
+
+Start and stop
+~~~~~~~~~~~~~~
+
+Writing 1 to ``ENABLE`` while stopped starts acquisition: every buffer and window is cleared, the shadow
+settings become active, W starts at ``FRAME_START`` and frame 0 starts there. The write gets SLVERR and
+nothing starts when ``FRAME_START`` is earlier than the local time, or when the shadow set is invalid (see
+arming). Writing 1 while running has no effect.
+
+Writing 0 to ``ENABLE`` while running stops acquisition at the local time of the write (the stop time). Every
+link's TREADY falls, the merge drains, any arm whose marker has not been inserted is cancelled, and the frame
+that contains the stop time becomes the last frame. It ends at the stop time and its header is marked
+truncated. Singles at or after the stop time count as ``range`` in the last frame. When its records have
+been written, ``STATUS`` returns to stopped and ``IRQ_STATUS.STOPPED`` is set. Writing 1 to ``ENABLE`` while
+stopping gets SLVERR. The DMA keeps writing what it holds.
+
+Disabling a link in ``LINK_ENABLE`` drops its TREADY at once and makes it silent once its FIFO is empty.
+Enabling it again lets it revive with its next accepted word.
+
+Time base
+~~~~~~~~~
+
+``COMMAND.TIME_LOAD`` and ``i_time_sync`` load the local time base from ``TIME_SET`` while acquisition is
+stopped. ``TIME_LOAD`` while running or stopping gets SLVERR. A pulse on ``i_time_sync`` while running only
+compares: if the local time differs from ``TIME_SET`` at that cycle, ``IRQ_STATUS.SYNC_MISMATCH`` is set.
+The local time base counts up by one every cycle from reset, which clears it.
+
+Shadow settings and apply
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The acquisition settings (0x200 to 0x238 and ``ACCEPT``) are shadowed. At start the shadow set becomes active.
+While running, software writes the shadow copies and ``APPLY_TIME`` and writes ``COMMAND.ARM``. Arming
+checks the set and refuses it with SLVERR and ``IRQ_STATUS.ARM_REFUSED`` when ``DELAY`` <= ``WINDOW``,
+``WINDOW`` is 0 or above 1024, the frame length is outside 450,000 to 2^40 - 2^23 ticks, ``ENERGY_LOW`` is
+above ``ENERGY_HIGH``, ``POLICY`` is 3, ``APPLY_TIME`` is not later than W, acquisition is not running, or
+a set is already armed. While a set is armed, writes to the shadow registers get SLVERR.
+
+The armed set takes effect at ``APPLY_TIME``, by the timestamps of the singles, never by their arrival.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Setting
+     - Applies to
+   * - ``ENERGY``, ``PILEUP``
+     - singles at or after ``APPLY_TIME``
+   * - ``WINDOW``, ``DELAY``
+     - windows opened by singles at or after ``APPLY_TIME``
+   * - ``POLICY``, ``ACCEPT``
+     - windows that end at or after ``APPLY_TIME`` (a window ends at its opener's time plus its
+       ``WINDOW``, a delayed window at its opener's time plus ``DELAY`` plus ``WINDOW``)
+   * - frame length, ``T_REF``, R
+     - frames that start at or after ``APPLY_TIME``
+   * - ``FRAME_START``
+     - the next start only
+
+``APPLY_TIME`` on a frame boundary counts as at the boundary. When every stage has taken the set and the frame
+settings are bound, the armed bit clears, the shadow registers unlock, the active copies show the new set, and
+``IRQ_STATUS.APPLIED`` is set.
+
+Meeting requests
+~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Requests that meet
+     - Outcome
+   * - A write to ``IRQ_STATUS`` clearing a bit and a hardware event setting it in the same cycle
+     - The bit stays set
+   * - A read and a write accepted in the same cycle
+     - The read returns the value before the write
+   * - ``ARM`` and a stop in the same cycle
+     - The stop wins and the arm is refused
+   * - A stop after the apply marker was inserted
+     - The apply completes, then the run stops
+   * - A ring base or size write while the DMA is not idle
+     - SLVERR, nothing changes
+   * - Two bursts outstanding and an error on the first
+     - ``WR_PTR`` stays before the first, every record of the second is counted under ``lost_bus``
+   * - A record and a frame record for the same cycle
+     - They use separate buffers and rings, and bursts alternate between the rings
+   * - A close of frame k and an apply marker at the same W
+     - Both markers keep their stream order, and each frame uses the settings bound to it
+   * - A single and a heartbeat of another link with the same time
+     - The single is released, because a heartbeat at h only promises nothing below h

@@ -1,0 +1,2 @@
+rtl/common/cbd_skid.sv
+dv/common/tb_cbd_skid.sv
