@@ -40,7 +40,9 @@ The top module ``cbd_top`` has three build parameters.
      -
 
 The file lists are ``rtl/cbd_large.f`` and ``rtl/cbd_small.f``. ``AXIL_ADDR_W`` (default 16) sets the register
-address width.
+address width. ``FRAME_LEN_MIN`` (default 450,000 ticks, which is 1 ms) is the shortest frame length that
+arming and start accept. The product builds keep the default. The top-level testbench lowers it to 20,000
+ticks so that a simulation of a few hundred thousand cycles closes several frames.
 
 Clock, reset and time
 ---------------------
@@ -405,7 +407,7 @@ Global counters
    * - 3
      - list-mode records lost for a full ring
    * - 4
-     - list-mode records lost after a bus error
+     - records lost after a bus error, list-mode and frame records alike
 
 Decay correction
 ~~~~~~~~~~~~~~~~
@@ -545,9 +547,16 @@ continues at ``WR_PTR``.
 Registers
 ---------
 
-Registers are 32 bits wide at byte addresses. Partial writes with ``wstrb`` other than all ones get SLVERR
-and change nothing. An unmapped address, a write to a read-only register, and each refused write below get
-SLVERR and change nothing. A read accepted in the same cycle as a write returns the value before the write.
+Registers are 32 bits wide at byte addresses. Address bits [1:0] are ignored, and every address at 0x1000
+or above is unmapped. Bits outside a register's fields are ignored on write and read as zero. Partial
+writes with ``wstrb`` other than all ones get SLVERR and change nothing. An unmapped address, a write to a
+read-only register, and each refused write below get SLVERR and change nothing. Refused writes include
+``SILENT_TIMEOUT`` below 64, ``LM_SIZE`` or ``FR_SIZE`` from 1 to 15 (0 turns the ring off), and a
+``COMMAND`` write with more than one bit set. A ``COMMAND`` write with no bit set is accepted and does
+nothing.
+
+The slave serves one access at a time. When a read and a write are both waiting, the read goes first, so a
+read accepted in the same cycle as a write returns the value before the write.
 Reading the ``_LO`` word of a changing value (``TIME_NOW``, ``WMARK``) captures its ``_HI`` word, which the
 next read of ``_HI`` returns.
 
@@ -582,14 +591,15 @@ next read of ``_HI`` returns.
    * - 0x018
      - ``STATUS``
      - RO
-     - 0
-     - [0] running, [1] stopping, [2] armed, [3] DMA idle, [4] DMA error, [5] frame closing
+     - 0x8
+     - [0] running, [1] stopping, [2] armed (the shadow registers are locked), [3] DMA idle, [4] DMA error,
+       [5] frame closing
    * - 0x020
      - ``IRQ_STATUS``
      - RW1C
      - 0
-     - [0] applied, [1] arm refused, [2] frame written, [3] DMA error, [4] frame record lost, [5] time sync
-       mismatch, [6] stopped
+     - [0] applied, [1] arm refused, [2] frame written, [3] DMA error (set when the error starts), [4] frame
+       record lost, [5] time sync mismatch, [6] stopped
    * - 0x024
      - ``IRQ_ENABLE``
      - RW
@@ -639,7 +649,7 @@ next read of ``_HI`` returns.
      - ``LM_BASE_LO``, ``_HI``
      - RW
      - 0
-     - List-mode ring base, bytes, 16-byte aligned
+     - List-mode ring base in bytes. Bits [3:0] read as zero
    * - 0x108
      - ``LM_SIZE``
      - RW
@@ -718,8 +728,9 @@ next read of ``_HI`` returns.
    * - 0x300 to 0x338
      - active copies
      - RO
-     -
-     - The settings in use, at the shadow offset plus 0x100
+     - as shadow
+     - The settings in use, at the shadow offset plus 0x100. They are loaded from the shadow set at start
+       and at each apply
    * - 0x400 + 4r
      - ``ACCEPT[r]``
      - RW, shadow
@@ -752,15 +763,21 @@ Start and stop
 
 Writing 1 to ``ENABLE`` while stopped starts acquisition: every buffer and window is cleared, the shadow
 settings become active, W starts at ``FRAME_START`` and frame 0 starts there. The write gets SLVERR and
-nothing starts when ``FRAME_START`` is earlier than the local time, or when the shadow set is invalid (see
-arming). Writing 1 while running has no effect.
+nothing starts when ``FRAME_START`` is earlier than the local time of the cycle in which the start takes
+effect (equal is accepted), or when the shadow set is invalid (see arming). TREADY rises one cycle after the
+start takes effect. Writing 1 while running has no effect.
 
-Writing 0 to ``ENABLE`` while running stops acquisition at the local time of the write (the stop time). Every
-link's TREADY falls, the merge drains, any arm whose marker has not been inserted is cancelled, and the frame
+Writing 0 to ``ENABLE`` while running stops acquisition. The stop time is the local time of the first cycle
+with TREADY low. Every link's TREADY falls, the merge drains, any arm whose marker has not been inserted is cancelled, and the frame
 that contains the stop time becomes the last frame. It ends at the stop time and its header is marked
 truncated. Singles at or after the stop time count as ``range`` in the last frame. When its records have
 been written, ``STATUS`` returns to stopped and ``IRQ_STATUS.STOPPED`` is set. Writing 1 to ``ENABLE`` while
-stopping gets SLVERR. The DMA keeps writing what it holds.
+stopping gets SLVERR, and writing 0 while stopped or stopping does nothing. The DMA keeps writing what it
+holds.
+
+Ring ``BASE`` and ``SIZE`` can be written only while acquisition is stopped (not running and not stopping)
+and the DMA is idle. A change of ``BASE`` or ``SIZE`` resets that ring's ``WR_PTR`` and ``RD_PTR`` to zero,
+and rewriting the same value changes nothing.
 
 Disabling a link in ``LINK_ENABLE`` drops its TREADY at once and makes it silent once its FIFO is empty.
 Enabling it again lets it revive with its next accepted word.
@@ -779,9 +796,10 @@ Shadow settings and apply
 The acquisition settings (0x200 to 0x238 and ``ACCEPT``) are shadowed. At start the shadow set becomes active.
 While running, software writes the shadow copies and ``APPLY_TIME`` and writes ``COMMAND.ARM``. Arming
 checks the set and refuses it with SLVERR and ``IRQ_STATUS.ARM_REFUSED`` when ``DELAY`` <= ``WINDOW``,
-``WINDOW`` is 0 or above 1024, the frame length is outside 450,000 to 2^40 - 2^23 ticks, ``ENERGY_LOW`` is
-above ``ENERGY_HIGH``, ``POLICY`` is 3, ``APPLY_TIME`` is not later than W, acquisition is not running, or
-a set is already armed. While a set is armed, writes to the shadow registers get SLVERR.
+``WINDOW`` is 0 or above 1024, the frame length is outside ``FRAME_LEN_MIN`` to 2^40 - 2^23 ticks,
+``ENERGY_LOW`` is above ``ENERGY_HIGH``, ``POLICY`` is 3, ``APPLY_TIME`` is not later than W as published in
+the cycle the write is accepted, acquisition is not running, or a set is already armed. While a set is armed,
+writes to the shadow registers get SLVERR.
 
 The armed set takes effect at ``APPLY_TIME``, by the timestamps of the singles, never by their arrival.
 
@@ -806,6 +824,12 @@ The armed set takes effect at ``APPLY_TIME``, by the timestamps of the singles, 
 settings are bound, the armed bit clears, the shadow registers unlock, the active copies show the new set, and
 ``IRQ_STATUS.APPLIED`` is set.
 
+A stop cancels an arm whose apply marker has not yet been inserted. The shadow registers stay locked for 8
+cycles after the stop, and if the marker still appears in that time the apply completes. Once the marker is
+inserted, the apply completes when the marker has left the sorter and either the frame settings are bound
+or the run has ended (no frame can then start after ``APPLY_TIME``). A marker still inside the sorter when the
+run ends is dropped without the applied interrupt.
+
 Meeting requests
 ~~~~~~~~~~~~~~~~
 
@@ -822,7 +846,7 @@ Meeting requests
      - The stop wins and the arm is refused
    * - A stop after the apply marker was inserted
      - The apply completes, then the run stops
-   * - A ring base or size write while the DMA is not idle
+   * - A ring base or size write while running, stopping, or while the DMA is not idle
      - SLVERR, nothing changes
    * - Two bursts outstanding and an error on the first
      - ``WR_PTR`` stays before the first, every record of the second is counted under ``lost_bus``
