@@ -1,0 +1,195 @@
+Chimbote-DAQ architecture
+=========================
+
+Chimbote-DAQ takes singles from up to 32 detector modules, puts them in one time-ordered stream, pairs them
+into prompt and delayed coincidences, and writes list-mode pairs and per-frame records to host memory. The
+part that makes it different from the processors it replaces is the accounting. Every single that enters
+lands in exactly one outcome counter of exactly one frame, picked by the single's own timestamp, and every
+frame record carries the busy ticks of each stage. Dead time can then be audited from the records instead
+of being modelled from singles rates.
+
+This note explains how the block does that, for a designer joining the team. The ports, registers and
+record layouts are in the interface specification, and the decay corrector has its own note.
+
+Units and data flow
+-------------------
+
+.. code-block:: text
+
+    link 0..N-1        +---------+   +-------+   +--------+   +-----+   AXI4 128-bit
+    AXI4-Stream ------>| ingress |-->| merge |-->| sorter |-->| DMA |--> host rings
+    64-bit             +---------+   +-------+   +--------+   +-----+
+                            | lane       | late,      | outcomes,   ^ frame records
+                            v events     v markers    v stats       |
+                      +------------+  frame view  +-------------+   |
+                      | accountant |<------------>| frame stats |---+
+                      +------------+              +-------------+
+                                                     |      ^
+                    AXI4-Lite -----> control         v      |
+                                                  +-----------+
+                                                  |   decay   |
+                                                  +-----------+
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Files
+     - Job
+   * - link ingress
+     - ``cbd_link_ingress``
+     - Parse link words, extend time to 56 bits, check order, buffer 64 words, detect silence, send lane
+       events
+   * - watermark merge
+     - ``cbd_merge``, ``_leaf``, ``_node``, ``_root``
+     - Release singles in (time, link) order behind the watermark, mark late singles, tag frames, insert
+       the apply and close markers
+   * - coincidence sorter
+     - ``cbd_sorter``, ``_qual``, ``_window``, ``_delay_line``, ``_records``, ``_stats``
+     - Qualify singles, run the prompt and delayed sliding windows, apply the multiples policy and the
+       acceptance table, decide each single's outcome, queue pair records
+   * - accountant
+     - ``cbd_acct``, ``_timebase``, ``_sequencer``, ``_counters``, ``cbd_frame_slot``,
+       ``cbd_counter_bank``
+     - Local time base, frame sequencer and view, two-step close, loss and busy counters
+   * - frame statistics
+     - ``cbd_frame_stats``
+     - Per-module statistics and the frame record builder
+   * - decay corrector
+     - ``cbd_decay``, ``cbd_serial_mult``, ``cbd_decay_tables``
+     - Decay factor per frame and corrected statistics
+   * - output DMA
+     - ``cbd_dma``, ``_ring``, ``_issue``, ``_wdata``
+     - Two host rings and the AXI4 write master
+   * - control
+     - ``cbd_ctrl``, ``_axil``, ``_regs``, ``_modes``
+     - Registers, shadow settings, arm and apply, start and stop, interrupts
+
+Shared pieces live in ``rtl/common``: the RAM wrappers (``cbd_ram_1r1w`` and ``cbd_ram_1p``, which map
+arrays over 4,096 bits to the ASAP7 macros when ``CBD_ASAP7_MACROS`` is defined), a FIFO, a skid buffer
+and the two-stage 56-bit time compare.
+
+Time
+----
+
+Everything runs on one clock, and a tick is one cycle. Times are 56-bit counts of 1/128 tick, and every
+compare is modular, so the 56-bit wrap (about 7 days at 450 MHz) is ordinary. A full 56-bit compare takes two
+pipeline stages (``cbd_time_cmp`` splits the subtract and registers the carry), and no such compare shares a
+cycle with other logic. Inside loops we never compare 56 bits. The merge tree works on 37-bit keys and the
+sorter on narrow ages, as described below.
+
+Link ingress
+------------
+
+Each link has its own ingress. TREADY stays high while acquisition runs, so the detector is never stalled.
+A full FIFO drops singles (outcome ``overflow``) rather than pushing back. Heartbeats and epochs are never
+dropped. The newest heartbeat and the newest epoch wait in holding registers and go into the FIFO ahead of
+any later word, and a newer heartbeat simply replaces a held one because it is the stronger promise.
+
+Time extension uses the local time base until the link's first epoch word, which matters when the time
+base was set long before the start. The FIFO holds raw 64-bit words. The write side inserts an epoch word
+whenever the epoch it used changes, so the read side can rebuild the same 56-bit time.
+
+Only words accepted in time order restart the silence timer. A link whose words are all rejected (a bad
+epoch after a wrap, say) therefore still goes silent, and the merge stops waiting for it.
+
+Watermark merge
+---------------
+
+The merge is a tournament tree of 2-way nodes with one leaf per link. Every leaf offers something every
+cycle: a single, a late token or a bound. A bound is a promise that nothing below it will come from that
+leaf. A node forwards the smaller of its two heads and consumes it, so bounds flow up the tree like singles
+and the root sees a single stream in key order. The root's watermark W is simply the key of the last thing
+it forwarded.
+
+Keys in the tree are 37 bits, the low 32 bits of time and the 5-bit link index, compared modularly. That
+is only safe while every key lies less than 2^31 units above the W that the leaves last saw. The leaves
+enforce it. A single 2^31 units or more ahead waits at its leaf, which offers a clamped bound instead. A
+single below the W it saw becomes a late token carrying that W as its key. A bound below that W is raised to
+it. The root extends each key back to 56 bits from its own W.
+
+The published W reaches the leaves a few cycles late, so a revived link can slip a single in between what
+the leaf saw and what the root has already published. The root therefore checks every single's full key
+against its published W and counts it late if it is below. Late singles are counted and never released, so
+the output never goes backwards.
+
+A silent link offers local time minus ``LATENESS``. That keeps W moving when links pause, and keeps it
+finite when every link is silent. At a stop every leaf offers the stop time plus the close delay once its
+FIFO is empty, which pushes W past the end of the last frame.
+
+W travels in the stream. Every item the root sends to the sorter carries the W published with it, and a
+stage acts only on a W that arrived behind the singles it covers. Because the stream stalls as a whole, no
+window can close before its members have arrived.
+
+Frames and the close
+--------------------
+
+The accountant owns the frame view: the index k and the boundaries B(k), B(k+1) and B(k+2), fanned out
+through registers. Frames k and k+1 are open. Each event picks its bank (the parity of its frame index) with
+``cbd_frame_slot``, which compares the event's tick with the boundaries over two cycles. An event outside
+the open frames is counted as ``range`` in the nearest open frame.
+
+Closing frame k takes two steps, because events for k can still be in flight when W passes its end.
+
+1. When W is about to pass B(k+1) plus the close delay (the largest ``DELAY`` plus the largest ``WINDOW``),
+   the root inserts a close marker into the stream and the view marks k closed. From then on an event for k
+   counts as ``range`` in frame k+1.
+2. The sorter passes the marker on only after every event of the items ahead of it has left. The
+   accountant then waits a fixed drain time that covers every event pipeline, flushes the accumulators of
+   bank k, and hands the frame to the statistics unit, which reads and clears both banks and writes the
+   records. Only then does the view advance and frame k+2 open.
+
+While frame k+2 is not yet open the root holds back anything at or after B(k+2). If W jumps over several
+frames, each closes in turn and gets its own records.
+
+Frame settings are bound to a frame when its boundary is computed, into a descriptor with the index, start,
+length, ``T_REF`` and R. A truncated last frame carries its actual length. An arm whose ``APPLY_TIME`` falls
+at or before B(k+1) rebinds frame k+1, and meanwhile the root holds its release at B(k+1).
+
+Coincidence sorter
+------------------
+
+Qualification checks the energy window and the pile-up policy. Every qualified single then opens its own
+prompt window in a sliding buffer of ``WINDOW_DEPTH`` entries. Comparing a new single with 32 open windows
+by 56-bit time each cycle would not close timing, so each entry keeps a narrow saturating age instead. The
+gap between consecutive singles is computed feed-forward and added to every entry's age, and a single is a
+candidate of an entry when the entry's new age is within ``WINDOW``. The close test works the same way with
+the gap between the item's W and the newest single.
+
+Entries close oldest first, one per cycle. A close resolves the window under the multiples policy, looks up
+the acceptance table, and sets outcome flags on the candidates. A single's own outcome is read at the end
+of the close pipeline, after every earlier close has written its flags, so it is exact.
+
+Every qualified single also enters the delay line with its own ``WINDOW`` and ``DELAY``. When the live
+stream reaches its time plus ``DELAY`` it moves into the delayed window, which works like the prompt window
+on the live singles. A delayed window that cannot open (delay line full, delayed buffer full, or a
+decreased ``DELAY``) is skipped and counted. The stream never waits for it, because W travels with the
+stream and a stall there would never end.
+
+Pair records go through a queue that takes up to four per cycle and sends one per cycle to the DMA. The
+sorter never waits for the DMA. Extra records are dropped and counted.
+
+Output DMA
+----------
+
+The DMA keeps a buffer per ring and writes 16-beat bursts that never cross a 4 KB boundary or the end of the
+ring. An allocation pointer decides whether a record fits, counting records that are buffered and in flight,
+and the visible write pointer moves only as responses return. Up to four bursts are outstanding, and the two
+rings take turns when both have a burst ready. An error response stops the DMA with the write pointer at the
+failed burst until software clears the error.
+
+Control and apply
+-----------------
+
+Acquisition settings are shadowed. Software writes the shadow copies and ``APPLY_TIME`` and arms. The root
+publishes W = ``APPLY_TIME`` and then inserts the apply marker, so every window that ends before
+``APPLY_TIME`` is resolved under the old settings whatever the heartbeat timing. Each stage loads the new
+set when the marker reaches it, and frame settings reach frames through the descriptors.
+
+Budgets
+-------
+
+At 450 MHz the cycle is 2222 ps and a 32-bit add takes about 1100 ps at the slow corner. The latency target
+is ``LATENESS`` + ``DELAY`` + 64 cycles from the link port to a single's decision. The waits on event time
+take ``LATENESS``, ``DELAY`` and ``WINDOW``, and the pipeline takes the rest. The reference scan runs 8 Mcps
+on every link, which is 0.57 singles per cycle at the sorter.
