@@ -1,0 +1,749 @@
+// Link ingress for one detector module. We take a word on every cycle the link runs, extend its
+// time to 56 bits, check it for form and order, and keep it as a raw word in a 64-entry RAM FIFO,
+// with an epoch word written ahead of every word whose epoch differs from the last one written.
+// The read side rebuilds each time from those epoch words and offers singles and heartbeat bounds
+// to the merge leaf, while drops and dead ticks leave as lane events a fixed time after the take.
+module cbd_link_ingress
+  import cbd_pkg::*;
+#(
+    parameter int LINK_ID = 0
+) (
+    input  logic                       i_clk,
+    input  logic                       i_rst_n,
+    input  logic                       i_tvalid,
+    output logic                       o_tready,
+    input  logic        [        63:0] i_tdata,
+    input  logic                       i_run,
+    input  logic                       i_start,
+    input  logic                       i_enable,
+    input  tick_t                      i_now,
+    input  logic        [SILENT_W-1:0] i_silent_timeout,
+    input  frame_view_t                i_view,
+    output logic                       o_item_valid,
+    input  logic                       i_item_ready,
+    output link_item_t                 o_item,
+    output logic                       o_silent,
+    output lane_event_t                o_lane,
+    output logic                       o_malformed
+);
+
+  localparam int WORD_W = 64;
+  localparam int FIFO_DEPTH = 64;
+  localparam int PTR_W = $clog2(FIFO_DEPTH);
+  localparam int FIFO_COUNT_W = $clog2(FIFO_DEPTH + 1);
+  localparam logic [FIFO_COUNT_W-1:0] FIFO_FULL_COUNT = FIFO_COUNT_W'(FIFO_DEPTH);
+  localparam int OUT_DEPTH = 2;
+  localparam int OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
+  localparam int ITEM_W = $bits(link_item_t);
+
+  // The take is in cycle 0 and the order check resolves in cycle 5. The silence timer restarts
+  // at the value it would have reached had it restarted at the take.
+  localparam int TAKE_TO_RESOLVE = 5;
+  localparam logic [SILENT_W-1:0] TIMER_AT_RESTART = SILENT_W'(TAKE_TO_RESOLVE + 1);
+  localparam logic [SILENT_W-1:0] TIMER_MAX = '1;
+
+  // Bits 48:33 of the tick counter are the local epoch, and bits 32:31 the top of its low time
+  localparam int NOW_EPOCH_LSB = LINK_TIME_W - SUBTICK_W;
+  localparam int NOW_QUARTER_LSB = NOW_EPOCH_LSB - 2;
+
+  // Input register
+  logic                            active;
+  logic                            taken;
+  logic                            in_valid_r;
+  logic         [      WORD_W-1:0] in_word_r;
+  tick_t                           in_now_r;
+
+  // Decode and nearest epoch
+  word_kind_e                      in_kind;
+  epoch_word_t                     in_epoch_word;
+  logic         [ LINK_TIME_W-1:0] local_low;
+  logic         [     EPOCH_W-1:0] local_epoch;
+  logic         [     EPOCH_W-1:0] local_epoch_up;
+  logic         [     EPOCH_W-1:0] local_epoch_down;
+  logic         [             1:0] local_quarter;
+  logic         [   LINK_TIME_W:0] near_diff;
+  logic                            epoch_in_range;
+  logic                            decode_valid_r;
+  logic         [      WORD_W-1:0] decode_word_r;
+  logic                            decode_near_down_r;
+  logic                            decode_near_up_r;
+  logic                            decode_epoch_ok_r;
+  logic         [     EPOCH_W-1:0] decode_local_epoch_r;
+  logic         [     EPOCH_W-1:0] decode_local_epoch_up_r;
+  logic         [     EPOCH_W-1:0] decode_local_epoch_down_r;
+
+  // Time extension
+  word_kind_e                      decode_kind;
+  logic                            decode_epoch_accept;
+  logic         [     EPOCH_W-1:0] near_epoch;
+  logic         [     EPOCH_W-1:0] word_epoch;
+  time_t                           decode_time;
+  logic                            decode_malformed;
+  logic                            epoch_seen_r;
+  logic         [     EPOCH_W-1:0] epoch_r;
+
+  // Order check pipeline
+  logic                            extended_valid_r;
+  logic         [      WORD_W-1:0] extended_word_r;
+  time_t                           extended_time_r;
+  logic                            extended_malformed_r;
+  logic                            compare_valid_r;
+  logic         [      WORD_W-1:0] compare_word_r;
+  time_t                           compare_time_r;
+  logic                            compare_malformed_r;
+  logic                            compare_prev_valid_r;
+  logic                            resolve_valid_r;
+  logic         [      WORD_W-1:0] resolve_word_r;
+  time_t                           resolve_time_r;
+  logic                            resolve_malformed_r;
+  logic                            resolve_prev_valid_r;
+  logic                            before_last;
+  logic                            before_second;
+  logic                            before_prev;
+  logic                            unused_equal_last;
+  logic                            unused_equal_second;
+  logic                            unused_equal_prev;
+  logic                            prev_valid_r;
+  time_t                           prev_time_r;
+  logic                            accept_last_r;
+  logic                            accept_second_r;
+  fslot_t                          resolve_slot;
+
+  // Resolve
+  word_kind_e                      resolve_kind;
+  logic                            resolve_single;
+  logic                            resolve_heartbeat;
+  logic                            resolve_epoch_accept;
+  logic         [     EPOCH_W-1:0] resolve_epoch;
+  logic                            order_before;
+  logic                            in_order;
+  logic                            order_error;
+
+  // Holding registers and write port
+  logic                            heartbeat_held_r;
+  logic                            heartbeat_held_nxt;
+  logic         [      WORD_W-1:0] heartbeat_word_r;
+  logic         [      WORD_W-1:0] heartbeat_word_nxt;
+  logic         [     EPOCH_W-1:0] heartbeat_epoch_r;
+  logic         [     EPOCH_W-1:0] heartbeat_epoch_nxt;
+  logic                            single_held_r;
+  logic                            single_held_nxt;
+  logic         [      WORD_W-1:0] single_word_r;
+  logic         [      WORD_W-1:0] single_word_nxt;
+  logic         [     EPOCH_W-1:0] single_epoch_r;
+  logic         [     EPOCH_W-1:0] single_epoch_nxt;
+  logic                            heartbeat_first_r;
+  logic                            heartbeat_first_nxt;
+  logic                            held_any;
+  logic                            head_is_heartbeat;
+  logic         [      WORD_W-1:0] head_word;
+  logic         [     EPOCH_W-1:0] head_epoch;
+  logic                            head_epoch_written;
+  logic                            resolve_epoch_written;
+  word_kind_e                      compare_kind;
+  logic                            compare_timed;
+  logic         [     EPOCH_W-1:0] compare_epoch;
+  logic                            compare_epoch_written;
+  logic                            written_epoch_valid_r;
+  logic         [     EPOCH_W-1:0] written_epoch_r;
+  logic                            write_held;
+  logic                            write_incoming;
+  logic                            write_epoch;
+  logic         [     EPOCH_W-1:0] write_epoch_value;
+  logic                            overflow;
+  epoch_word_t                     epoch_entry;
+
+  // FIFO RAM
+  logic                            wr_en;
+  logic         [      WORD_W-1:0] wr_data;
+  logic         [       PTR_W-1:0] wr_ptr_r;
+  logic                            rd_en;
+  logic         [       PTR_W-1:0] rd_ptr_r;
+  logic         [      WORD_W-1:0] rd_data;
+  logic         [FIFO_COUNT_W-1:0] count_r;
+  logic         [FIFO_COUNT_W-1:0] count_nxt;
+  logic                            full_r;
+
+  // Read side
+  logic                            read_pending_r;
+  logic         [     EPOCH_W-1:0] read_epoch_r;
+  word_kind_e                      read_kind;
+  single_word_t                    read_single;
+  link_item_t                      read_item;
+  logic                            out_push;
+  logic                            out_pop;
+  logic                            out_rst_n;
+  logic                            out_ready;
+  logic                            out_valid;
+  logic         [      ITEM_W-1:0] out_data;
+  logic         [ OUT_COUNT_W-1:0] out_count;
+  logic         [ OUT_COUNT_W-1:0] out_claimed;
+
+  // Silence and events
+  logic         [    SILENT_W-1:0] timer_r;
+  logic                            timer_restart;
+  logic                            busy;
+  logic                            silent_r;
+  logic                            drop_valid_r;
+  counter_e                        drop_outcome_r;
+  fslot_t                          drop_slot_r;
+  logic                            dead_valid_r;
+  logic         [      DEAD_W-1:0] dead_ticks_r;
+  fslot_t                          dead_slot_r;
+  logic                            malformed_r;
+
+  // Input register
+  assign active   = i_run && i_enable;
+  assign o_tready = active && i_rst_n;
+  assign taken    = i_tvalid && o_tready;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      in_valid_r <= 1'b0;
+    end else begin
+      in_valid_r <= taken;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    in_word_r <= i_tdata;
+    in_now_r  <= i_now;
+  end
+
+  // Decode
+  assign in_epoch_word    = in_word_r;
+  assign in_kind          = in_epoch_word.kind;
+  assign local_low        = {in_now_r[NOW_EPOCH_LSB-1:0], SUBTICK_W'(0)};
+  assign local_epoch      = in_now_r[TICK_W-1:NOW_EPOCH_LSB];
+  assign local_quarter    = in_now_r[NOW_EPOCH_LSB-1:NOW_QUARTER_LSB];
+  assign local_epoch_up   = local_epoch + 1'b1;
+  assign local_epoch_down = local_epoch - 1'b1;
+
+  // Low bits more than half a wrap away from local time belong to the neighbouring epoch, so we
+  // keep only the borrow and the top bit of the difference.
+  assign near_diff = {1'b0, in_word_r[LINK_TIME_W-1:0]} - {1'b0, local_low};
+
+  always_comb begin
+    epoch_in_range = 1'b0;
+    if (in_epoch_word.epoch == local_epoch) begin
+      epoch_in_range = 1'b1;
+    end else if (in_epoch_word.epoch == local_epoch_up && local_quarter == 2'b11) begin
+      epoch_in_range = 1'b1;
+    end else if (in_epoch_word.epoch == local_epoch_down && local_quarter == 2'b00) begin
+      epoch_in_range = 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_start) begin
+      decode_valid_r <= 1'b0;
+    end else begin
+      decode_valid_r <= in_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    decode_word_r <= in_word_r;
+    decode_near_down_r <= !near_diff[LINK_TIME_W] && near_diff[LINK_TIME_W-1];
+    decode_near_up_r <= near_diff[LINK_TIME_W] && !near_diff[LINK_TIME_W-1];
+    decode_epoch_ok_r <= in_kind == WORD_EPOCH && in_epoch_word.zero == '0 && epoch_in_range;
+    decode_local_epoch_r <= local_epoch;
+    decode_local_epoch_up_r <= local_epoch_up;
+    decode_local_epoch_down_r <= local_epoch_down;
+  end
+
+  // Time extension
+  assign decode_kind         = word_kind_e'(decode_word_r[WORD_W-1:WORD_W-2]);
+  assign decode_epoch_accept = decode_valid_r && decode_epoch_ok_r;
+
+  assign decode_malformed = decode_kind == WORD_RESERVED ||
+      (decode_kind == WORD_EPOCH && !decode_epoch_ok_r);
+
+  always_comb begin
+    near_epoch = decode_local_epoch_r;
+    if (decode_near_down_r) begin
+      near_epoch = decode_local_epoch_down_r;
+    end else if (decode_near_up_r) begin
+      near_epoch = decode_local_epoch_up_r;
+    end
+
+    word_epoch  = epoch_seen_r ? epoch_r : near_epoch;
+    decode_time = {word_epoch, decode_word_r[LINK_TIME_W-1:0]};
+    if (decode_kind == WORD_EPOCH) begin
+      decode_time = {decode_word_r[EPOCH_W-1:0], LINK_TIME_W'(0)};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_start) begin
+      epoch_seen_r <= 1'b0;
+    end else if (decode_epoch_accept) begin
+      epoch_seen_r <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (decode_epoch_accept) begin
+      epoch_r <= decode_word_r[EPOCH_W-1:0];
+    end
+  end
+
+  // Order check pipeline
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_start) begin
+      extended_valid_r <= 1'b0;
+      compare_valid_r  <= 1'b0;
+      resolve_valid_r  <= 1'b0;
+    end else begin
+      extended_valid_r <= decode_valid_r;
+      compare_valid_r  <= extended_valid_r;
+      resolve_valid_r  <= compare_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    extended_word_r      <= decode_word_r;
+    extended_time_r      <= decode_time;
+    extended_malformed_r <= decode_malformed;
+    compare_word_r       <= extended_word_r;
+    compare_time_r       <= extended_time_r;
+    compare_malformed_r  <= extended_malformed_r;
+    compare_prev_valid_r <= prev_valid_r;
+    resolve_word_r       <= compare_word_r;
+    resolve_time_r       <= compare_time_r;
+    resolve_malformed_r  <= compare_malformed_r;
+    resolve_prev_valid_r <= compare_prev_valid_r;
+  end
+
+  // Acceptance of the two words ahead is not known when a compare starts, so we compare with
+  // both of them and with the last accepted time as it stood then. Resolve takes whichever of
+  // the three was accepted last.
+  cbd_time_cmp #(
+      .WIDTH(TIME_W)
+  ) u_compare_last (
+      .i_clk   (i_clk),
+      .i_en    (1'b1),
+      .i_a     (extended_time_r),
+      .i_b     (compare_time_r),
+      .o_before(before_last),
+      .o_equal (unused_equal_last)
+  );
+
+  cbd_time_cmp #(
+      .WIDTH(TIME_W)
+  ) u_compare_second (
+      .i_clk   (i_clk),
+      .i_en    (1'b1),
+      .i_a     (extended_time_r),
+      .i_b     (resolve_time_r),
+      .o_before(before_second),
+      .o_equal (unused_equal_second)
+  );
+
+  cbd_time_cmp #(
+      .WIDTH(TIME_W)
+  ) u_compare_prev (
+      .i_clk   (i_clk),
+      .i_en    (1'b1),
+      .i_a     (extended_time_r),
+      .i_b     (prev_time_r),
+      .o_before(before_prev),
+      .o_equal (unused_equal_prev)
+  );
+
+  // Frame slot, ready at resolve
+  cbd_frame_slot u_slot (
+      .i_clk (i_clk),
+      .i_time(extended_time_r),
+      .i_view(i_view),
+      .o_slot(resolve_slot)
+  );
+
+  // Resolve
+  assign resolve_kind      = word_kind_e'(resolve_word_r[WORD_W-1:WORD_W-2]);
+  assign resolve_single    = resolve_valid_r && resolve_kind == WORD_SINGLE;
+  assign resolve_heartbeat = resolve_valid_r && resolve_kind == WORD_HEARTBEAT;
+  assign resolve_epoch     = resolve_time_r[TIME_W-1:LINK_TIME_W];
+
+  assign resolve_epoch_accept = resolve_valid_r && resolve_kind == WORD_EPOCH &&
+      !resolve_malformed_r;
+
+  always_comb begin
+    if (accept_last_r) begin
+      order_before = before_last;
+    end else if (accept_second_r) begin
+      order_before = before_second;
+    end else begin
+      order_before = resolve_prev_valid_r && before_prev;
+    end
+  end
+
+  assign in_order    = (resolve_single || resolve_heartbeat) && !order_before;
+  assign order_error = (resolve_single || resolve_heartbeat) && order_before;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_start) begin
+      accept_last_r   <= 1'b0;
+      accept_second_r <= 1'b0;
+      prev_valid_r    <= 1'b0;
+    end else begin
+      accept_last_r   <= in_order;
+      accept_second_r <= accept_last_r;
+      if (in_order) begin
+        prev_valid_r <= 1'b1;
+      end
+    end
+  end
+
+  // A single later dropped for overflow still sets the previous time, since it was in order.
+  always_ff @(posedge i_clk) begin
+    if (in_order) begin
+      prev_time_r <= resolve_time_r;
+    end
+  end
+
+  // Held words leave in arrival order, at most one heartbeat and one single, each behind its own
+  // epoch word when that epoch differs from the last one written. A newer heartbeat replaces the
+  // held one and goes behind everything else, and a single that finds the single slot still
+  // taken is dropped as overflow.
+  assign held_any              = heartbeat_held_r || single_held_r;
+  assign head_is_heartbeat     = heartbeat_held_r && (!single_held_r || heartbeat_first_r);
+  assign head_word             = head_is_heartbeat ? heartbeat_word_r : single_word_r;
+  assign head_epoch            = head_is_heartbeat ? heartbeat_epoch_r : single_epoch_r;
+  assign head_epoch_written    = written_epoch_valid_r && head_epoch == written_epoch_r;
+  assign resolve_epoch_written = written_epoch_valid_r && resolve_epoch == written_epoch_r;
+
+  // An idle port writes the epoch that the next word will need, so a link that starts at full
+  // rate does not have to park its first word.
+  assign compare_kind          = word_kind_e'(compare_word_r[WORD_W-1:WORD_W-2]);
+  assign compare_epoch         = compare_time_r[TIME_W-1:LINK_TIME_W];
+  assign compare_epoch_written = written_epoch_valid_r && compare_epoch == written_epoch_r;
+
+  assign compare_timed = compare_valid_r &&
+      (compare_kind == WORD_SINGLE || compare_kind == WORD_HEARTBEAT);
+
+  always_comb begin
+    write_held        = 1'b0;
+    write_incoming    = 1'b0;
+    write_epoch       = 1'b0;
+    write_epoch_value = resolve_epoch;
+
+    if (!full_r) begin
+      if (held_any) begin
+        if (head_epoch_written) begin
+          write_held = 1'b1;
+        end else begin
+          write_epoch       = 1'b1;
+          write_epoch_value = head_epoch;
+        end
+      end else if (in_order) begin
+        if (resolve_epoch_written) begin
+          write_incoming = 1'b1;
+        end else begin
+          write_epoch = 1'b1;
+        end
+      end else if (resolve_epoch_accept && !resolve_epoch_written) begin
+        write_epoch = 1'b1;
+      end else if (compare_timed && !compare_epoch_written) begin
+        write_epoch       = 1'b1;
+        write_epoch_value = compare_epoch;
+      end
+    end
+  end
+
+  // Park or drop
+  always_comb begin
+    heartbeat_held_nxt  = heartbeat_held_r && !(write_held && head_is_heartbeat);
+    heartbeat_word_nxt  = heartbeat_word_r;
+    heartbeat_epoch_nxt = heartbeat_epoch_r;
+    single_held_nxt     = single_held_r && !(write_held && !head_is_heartbeat);
+    single_word_nxt     = single_word_r;
+    single_epoch_nxt    = single_epoch_r;
+    heartbeat_first_nxt = heartbeat_first_r;
+    overflow            = 1'b0;
+
+    if (in_order && !write_incoming) begin
+      if (resolve_heartbeat) begin
+        heartbeat_held_nxt  = 1'b1;
+        heartbeat_word_nxt  = resolve_word_r;
+        heartbeat_epoch_nxt = resolve_epoch;
+        heartbeat_first_nxt = 1'b0;
+      end else if (!single_held_nxt) begin
+        single_held_nxt     = 1'b1;
+        single_word_nxt     = resolve_word_r;
+        single_epoch_nxt    = resolve_epoch;
+        heartbeat_first_nxt = 1'b1;
+      end else begin
+        overflow = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_start) begin
+      heartbeat_held_r      <= 1'b0;
+      single_held_r         <= 1'b0;
+      heartbeat_first_r     <= 1'b0;
+      written_epoch_valid_r <= 1'b0;
+    end else begin
+      heartbeat_held_r  <= heartbeat_held_nxt;
+      single_held_r     <= single_held_nxt;
+      heartbeat_first_r <= heartbeat_first_nxt;
+      if (write_epoch) begin
+        written_epoch_valid_r <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    heartbeat_word_r  <= heartbeat_word_nxt;
+    heartbeat_epoch_r <= heartbeat_epoch_nxt;
+    single_word_r     <= single_word_nxt;
+    single_epoch_r    <= single_epoch_nxt;
+    if (write_epoch) begin
+      written_epoch_r <= write_epoch_value;
+    end
+  end
+
+  always_comb begin
+    epoch_entry       = '0;
+    epoch_entry.kind  = WORD_EPOCH;
+    epoch_entry.epoch = write_epoch_value;
+  end
+
+  assign wr_en = write_held || write_incoming || write_epoch;
+
+  always_comb begin
+    wr_data = resolve_word_r;
+    if (write_epoch) begin
+      wr_data = epoch_entry;
+    end else if (write_held) begin
+      wr_data = head_word;
+    end
+  end
+
+  // FIFO RAM
+  cbd_ram_1r1w #(
+      .DEPTH(FIFO_DEPTH),
+      .WIDTH(WORD_W)
+  ) u_fifo_ram (
+      .i_clk    (i_clk),
+      .i_wr_en  (wr_en),
+      .i_wr_addr(wr_ptr_r),
+      .i_wr_data(wr_data),
+      .i_rd_en  (rd_en),
+      .i_rd_addr(rd_ptr_r),
+      .o_rd_data(rd_data)
+  );
+
+  assign count_nxt = count_r + FIFO_COUNT_W'(wr_en) - FIFO_COUNT_W'(rd_en);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_start) begin
+      wr_ptr_r <= '0;
+      rd_ptr_r <= '0;
+      count_r  <= '0;
+      full_r   <= 1'b0;
+    end else begin
+      if (wr_en) begin
+        wr_ptr_r <= wr_ptr_r + 1'b1;
+      end
+      if (rd_en) begin
+        rd_ptr_r <= rd_ptr_r + 1'b1;
+      end
+      count_r <= count_nxt;
+      full_r  <= count_nxt == FIFO_FULL_COUNT;
+    end
+  end
+
+  // A read is issued only when the output queue will have room for its word, counting the read
+  // already in flight, so the RAM word can always be pushed the cycle it appears.
+  assign out_pop     = out_valid && i_item_ready;
+  assign out_claimed = out_count + OUT_COUNT_W'(read_pending_r) - OUT_COUNT_W'(out_pop);
+  assign rd_en       = count_r != '0 && out_claimed < OUT_COUNT_W'(OUT_DEPTH);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_start) begin
+      read_pending_r <= 1'b0;
+    end else begin
+      read_pending_r <= rd_en;
+    end
+  end
+
+  assign read_kind   = read_single.kind;
+  assign read_single = rd_data;
+  assign out_push    = read_pending_r && read_kind != WORD_EPOCH;
+
+  always_ff @(posedge i_clk) begin
+    if (read_pending_r && read_kind == WORD_EPOCH) begin
+      read_epoch_r <= rd_data[EPOCH_W-1:0];
+    end
+  end
+
+  // Bounds carry only their time
+  always_comb begin
+    read_item                  = '0;
+    read_item.is_single        = read_kind == WORD_SINGLE;
+    read_item.single.timestamp = {read_epoch_r, read_single.time_low};
+    if (read_kind == WORD_SINGLE) begin
+      read_item.single.module_id = LINK_W'(LINK_ID);
+      read_item.single.crystal   = read_single.crystal;
+      read_item.single.energy    = read_single.energy;
+      read_item.single.pileup    = read_single.pileup;
+    end
+  end
+
+  // Output queue
+  assign out_rst_n = i_rst_n && !i_start;
+
+  cbd_fifo #(
+      .WIDTH(ITEM_W),
+      .DEPTH(OUT_DEPTH)
+  ) u_out (
+      .i_clk  (i_clk),
+      .i_rst_n(out_rst_n),
+      .i_valid(out_push),
+      .o_ready(out_ready),
+      .i_data (read_item),
+      .o_valid(out_valid),
+      .i_ready(i_item_ready),
+      .o_data (out_data),
+      .o_count(out_count)
+  );
+
+  assign o_item_valid = out_valid;
+  assign o_item       = out_data;
+
+  // Silence
+  assign timer_restart = in_order || resolve_epoch_accept;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_start) begin
+      timer_r <= '0;
+    end else if (timer_restart) begin
+      timer_r <= TIMER_AT_RESTART;
+    end else if (timer_r != TIMER_MAX) begin
+      timer_r <= timer_r + 1'b1;
+    end
+  end
+
+  assign busy = in_valid_r || decode_valid_r || extended_valid_r || compare_valid_r ||
+      resolve_valid_r || held_any || count_r != '0 || read_pending_r || out_count != '0;
+
+  // Only a word accepted in time order revives a silent link, so a link whose words are all
+  // rejected stays silent and never holds the merge. The leaf's silent bound keeps a margin for
+  // the cycles a reviving word spends before its order check.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      silent_r <= 1'b1;
+    end else if (i_start) begin
+      silent_r <= 1'b0;
+    end else if (silent_r) begin
+      silent_r <= !timer_restart;
+    end else begin
+      silent_r <= !taken && !busy && (!active || timer_r >= i_silent_timeout);
+    end
+  end
+
+  assign o_silent = silent_r;
+
+  // Lane events
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_start) begin
+      drop_valid_r <= 1'b0;
+      dead_valid_r <= 1'b0;
+      malformed_r  <= 1'b0;
+    end else begin
+      drop_valid_r <= (resolve_single && order_error) || overflow;
+      dead_valid_r <= resolve_heartbeat && in_order;
+      malformed_r  <= (resolve_valid_r && resolve_malformed_r) ||
+          (resolve_heartbeat && order_error);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    drop_outcome_r <= order_error ? CNT_ORDER : CNT_OVERFLOW;
+    drop_slot_r    <= resolve_slot;
+    dead_ticks_r   <= resolve_word_r[LINK_TIME_W+:DEAD_W];
+    dead_slot_r    <= resolve_slot;
+  end
+
+  always_comb begin
+    o_lane.drop_valid   = drop_valid_r;
+    o_lane.drop_outcome = drop_outcome_r;
+    o_lane.drop_slot    = drop_slot_r;
+    o_lane.dead_valid   = dead_valid_r;
+    o_lane.dead_ticks   = dead_ticks_r;
+    o_lane.dead_slot    = dead_slot_r;
+    o_lane.fifo_full    = full_r;
+    o_lane.silent       = silent_r;
+  end
+
+  assign o_malformed = malformed_r;
+
+`ifndef SYNTHESIS
+  function automatic logic time_before(time_t a, time_t b);
+    time_t diff;
+    diff = a - b;
+    return diff[TIME_W-1];
+  endfunction
+
+  // Merge side order
+  logic  last_out_valid_r;
+  time_t last_out_time_r;
+  logic  read_epoch_valid_r;
+  logic  out_before_last;
+
+  assign out_before_last = time_before(o_item.single.timestamp, last_out_time_r);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_start) begin
+      last_out_valid_r   <= 1'b0;
+      read_epoch_valid_r <= 1'b0;
+    end else begin
+      if (out_pop) begin
+        last_out_valid_r <= 1'b1;
+        last_out_time_r  <= o_item.single.timestamp;
+      end
+      if (read_pending_r && read_kind == WORD_EPOCH) begin
+        read_epoch_valid_r <= 1'b1;
+      end
+    end
+  end
+
+  a_tready_low_in_reset :
+  assert property (@(posedge i_clk) !i_rst_n |-> !o_tready);
+
+  a_no_write_when_full :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) wr_en |-> count_r != FIFO_FULL_COUNT);
+
+  a_no_read_when_empty :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rd_en |-> count_r != '0);
+
+  a_full_matches_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) full_r == (count_r == FIFO_FULL_COUNT));
+
+  a_output_has_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_start) out_push |-> out_ready);
+
+  a_epoch_before_item :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_start)
+      out_push |-> read_epoch_valid_r);
+
+  a_items_in_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_start)
+      out_pop && last_out_valid_r |-> !out_before_last);
+
+  a_drop_outcome :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_lane.drop_valid |-> o_lane.drop_outcome inside {CNT_OVERFLOW, CNT_ORDER});
+
+  a_one_drop_cause :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(order_error && overflow));
+
+  a_item_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_start)
+      o_item_valid && !i_item_ready |=> o_item_valid && $stable(o_item));
+`endif
+
+endmodule
