@@ -304,7 +304,7 @@ module cbd_acct_sequencer
           if (wait_r == '0) begin
             state_r <= SEQ_BIND_ADD;
             wait_r <= PIPE_WAIT;
-            add_a_r <= boundary_r[bind_sel_r];
+            add_a_r <= bind_sel_r ? boundary_r[1] : boundary_r[0];
             add_carry_in_r <= 1'b0;
             if (i_armed && !arm_bound_r && !cmp_before[0]) begin
               bind_set_r  <= shadow_frame_set;
@@ -322,11 +322,15 @@ module cbd_acct_sequencer
         SEQ_BIND_ADD: begin
           if (wait_r == '0) begin
             state_r <= SEQ_DISPATCH;
-            boundary_r[2'(bind_sel_r)+2'd1] <= sum_r;
+            if (bind_sel_r) begin
+              boundary_r[2] <= sum_r;
+            end else begin
+              boundary_r[1] <= sum_r;
+            end
             bind_queue_r[bind_sel_r] <= 1'b0;
             desc_r[bind_sel_r] <= '{
                 index: index_r + FRAME_IDX_W'(bind_sel_r),
-                start: boundary_r[bind_sel_r],
+                start: bind_sel_r ? boundary_r[1] : boundary_r[0],
                 length: bind_set_r.length,
                 t_ref: bind_set_r.t_ref,
                 rate_mant: bind_set_r.rate_mant,

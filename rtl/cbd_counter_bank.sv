@@ -85,6 +85,7 @@ module cbd_counter_bank #(
   word_t                                                            r1_word_data;
   word_t                                                            r1_cleared;
   logic                                                             rd_collide;
+  logic [(1 << FIELD_W)-1:0][COUNTER_W-1:0]                         r1_fields;
   logic                                                             rd_valid_r;
   logic  [ COUNTER_W-1:0]                                           rd_data_r;
 
@@ -284,9 +285,17 @@ module cbd_counter_bank #(
     end
   end
 
+  // Fields past NUM_FIELDS read as zero, so the read mux has no out-of-range select
+  always_comb begin
+    r1_fields = '0;
+    for (int f = 0; f < NUM_FIELDS; f++) begin
+      r1_fields[f] = r1_word_data[f];
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (r1_valid_r) begin
-      rd_data_r <= (32'(r1_field_r) < NUM_FIELDS) ? r1_word_data[r1_field_r] : '0;
+      rd_data_r <= r1_fields[r1_field_r];
     end
   end
 

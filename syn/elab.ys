@@ -2,6 +2,8 @@
 proc
 flatten
 opt_expr -mux_undef
+opt_muxtree
+opt_expr -mux_undef
 opt_clean
 
 # Loops, multiple drivers and latches
