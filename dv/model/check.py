@@ -1,0 +1,491 @@
+#!/usr/bin/env python3
+"""Compare a top testbench run (.out) with the reference model on the same stimulus."""
+
+import argparse
+import sys
+from collections import Counter, defaultdict
+from pathlib import Path
+
+sys.path.insert(0, str(Path(__file__).resolve().parent))
+import cbd_model  # noqa: E402
+from cbd_model import bits_of  # noqa: E402
+
+ROOT = Path(__file__).resolve().parents[2]
+DECAY_LIMIT = 2.0 ** -22
+SHOWN = 25
+HOST_POINTERS = {("R", 0x110), ("R", 0x130), ("W", 0x10C), ("W", 0x12C)}
+CAPTURE_MASK = {0x048: 0x1FFFF, 0x050: 0xFFFFFF}
+
+
+class Observed:
+    """The lines of a .out file."""
+
+    def __init__(self, text):
+        self.refused = []
+        self.registers = []
+        self.lm = []
+        self.fr = []
+        self.dma_stall = None
+        self.irq_rises = []
+        self.decided = []
+        self.latency_max = None
+        self.cycles = None
+        self.problems = []
+        for number, line in enumerate(text.splitlines(), 1):
+            words = line.split("#", 1)[0].split()
+            if not words:
+                continue
+            try:
+                self._parse(words)
+            except (ValueError, IndexError):
+                self.problems.append(f".out line {number} not understood: '{line}'")
+
+    def _parse(self, words):
+        key = words[0]
+        number = lambda text: int(text, 0)
+        if key == "refused":
+            self.refused.append((number(words[1]), number(words[2]), int(words[3], 16)))
+        elif key == "regread":
+            self.registers.append(("R", number(words[1]), number(words[2]), number(words[3]),
+                                   self._response(words[4])))
+        elif key == "regwrite":
+            self.registers.append(("W", number(words[1]), number(words[2]), None,
+                                   self._response(words[3])))
+        elif key == "lm":
+            self.lm.append(int(words[1], 16))
+        elif key == "fr":
+            self.fr.append(int(words[1], 16))
+        elif key == "dma_stall_ticks":
+            self.dma_stall = number(words[1])
+        elif key == "irq_rise":
+            self.irq_rises.append(number(words[1]))
+        elif key == "decided":
+            self.decided.append((number(words[1]), number(words[2])))
+        elif key == "latency_max":
+            self.latency_max = number(words[1])
+        elif key == "cycles":
+            self.cycles = number(words[1])
+        else:
+            raise ValueError(key)
+
+    @staticmethod
+    def _response(text):
+        if text not in ("OKAY", "SLVERR"):
+            raise ValueError(text)
+        return text
+
+
+class Checker:
+    def __init__(self, stim, observed):
+        self.stim = stim
+        self.observed = observed
+        self.failures = list(observed.problems)
+        self.info = []
+        self.matched = self._match_registers()
+        responses = {index: entry[4] for index, entry in self.matched.items()}
+        refused = {(cycle, link) for cycle, link, _ in observed.refused}
+        capacity = self._fit_capacity(refused, responses) if stim.episodes else None
+        self.model = cbd_model.Model(stim, refused=refused, responses=responses, capacity=capacity)
+        self.failures += [f"model: {error}" for error in self.model.errors]
+        self.info += [f"model note: {note}" for note in dict.fromkeys(self.model.notes)]
+
+    # Register accesses
+
+    def _match_registers(self):
+        matched = {}
+        pending = list(self.stim.accesses)
+        host = 0
+        for entry in self.observed.registers:
+            kind, _, address = entry[0], entry[1], entry[2]
+            if pending and pending[0].kind == kind and pending[0].address == address:
+                matched[pending.pop(0).index] = entry
+            elif (kind, address) in HOST_POINTERS:
+                host += 1
+            else:
+                self.failures.append(f"register access {kind} 0x{address:x} at {entry[1]} does not "
+                                     "follow the stimulus order")
+                return matched
+        for access in pending:
+            self.failures.append(f"register access {access.index} ({access.kind} "
+                                 f"0x{access.address:x} at {access.cycle}) never completed")
+        if host:
+            self.info.append(f"{host} host pointer accesses skipped")
+        return matched
+
+    def check_registers(self):
+        model = self.model
+        checked = unchecked = 0
+        for access in self.stim.accesses:
+            entry = self.matched.get(access.index)
+            if entry is None:
+                continue
+            seen = entry[4]
+            predicted = model.control.responses[access.index]
+            wanted = access.response or predicted
+            if predicted and access.response and predicted != access.response:
+                wanted = predicted
+            where = f"access {access.index} ({access.kind} 0x{access.address:x} at {access.cycle})"
+            if wanted and seen != wanted:
+                self.failures.append(f"{where}: response {seen}, expected {wanted}")
+            if access.kind != "R" or seen != "OKAY":
+                continue
+            data = entry[3]
+            if access.expect is not None:
+                checked += 1
+                if data != access.expect:
+                    self.failures.append(f"{where}: read 0x{data:08x}, scenario expects "
+                                         f"0x{access.expect:08x}")
+            if access.index in self.stim.masked:
+                checked += 1
+                mask, value = self.stim.masked[access.index]
+                if data & mask != value & mask:
+                    self.failures.append(f"{where}: read 0x{data:08x}, scenario expects "
+                                         f"0x{value:08x} under mask 0x{mask:08x}")
+            prediction = model.predict_read(access)
+            if prediction is None:
+                unchecked += access.expect is None and access.index not in self.stim.masked
+                continue
+            checked += 1
+            problem = self._compare_read(access, data, prediction)
+            if problem:
+                self.failures.append(f"{where}: {problem}")
+        self.info.append(f"register reads checked {checked}, left to the scenario {unchecked}")
+
+    def _compare_read(self, access, data, prediction):
+        kind = prediction[0]
+        if kind == "exact":
+            _, value, mask = prediction
+            if data & mask != value & mask:
+                return f"read 0x{data:08x}, model 0x{value & mask:08x} under mask 0x{mask:08x}"
+            return None
+        if kind == "range":
+            _, low, high, _ = prediction
+            if (data - low) % (1 << 32) > high - low:
+                return f"read 0x{data:08x}, model range 0x{low:x} to 0x{high:x}"
+            return None
+        _, low_address, low, high = prediction
+        earlier = [entry for index, entry in sorted(self.matched.items())
+                   if index < access.index and entry[0] == "R" and entry[2] == low_address]
+        if not earlier:
+            return None
+        captured = low + (earlier[-1][3] - low) % (1 << 32)
+        if captured > high:
+            return None
+        expected = (captured >> 32) & CAPTURE_MASK[low_address]
+        if data != expected:
+            return f"read 0x{data:x}, the captured high word is 0x{expected:x}"
+        return None
+
+    # Link ports
+
+    def check_refusals(self):
+        seen = {(cycle, link) for cycle, link, _ in self.observed.refused}
+        words = {(cycle, link) for cycle, link, _ in self.stim.words}
+        for cycle, link in sorted(seen - words):
+            self.failures.append(f"refused word at cycle {cycle} link {link} was never offered")
+        wrong = []
+        for cycle, link, _ in self.stim.words:
+            state = self.model.port.get((cycle, link))
+            if (cycle, link) not in self.model.port:
+                state = self.model.control.port_state(cycle, link)
+            if state is True and (cycle, link) in seen:
+                wrong.append(f"word at cycle {cycle} link {link} refused, TREADY should be high")
+            elif state is False and (cycle, link) not in seen:
+                wrong.append(f"word at cycle {cycle} link {link} taken, TREADY should be low")
+        self.failures += wrong
+
+    # Overflow capacity
+
+    def _fit_capacity(self, refused, responses):
+        """Fit the storage behind a blocked link FIFO from the first burst (see the test plan)."""
+        model = cbd_model.Model(self.stim, refused=refused, responses=responses, capacity=None)
+        observed = self._observed_frames()
+        for result in model.results:
+            for number, episode in enumerate(self.stim.episodes):
+                held = result.ingress.episode_singles.get(number)
+                if not held:
+                    continue
+                index = result.table.index(held[0].time)
+                frame = result.frames[index] if 0 <= index < len(result.frames) else None
+                key = (frame.index, frame.start & cbd_model.TICK_MASK) if frame else None
+                counts = observed.get(key)
+                if counts is None:
+                    self.failures.append("the frame of the first overflow burst is missing")
+                    return cbd_model.FIFO_DEPTH
+                dropped = counts.get((episode.link, cbd_model.ITEM["overflow"]), 0)
+                capacity = len(held) - dropped
+                self.info.append(f"overflow burst of {len(held)} singles kept {capacity}")
+                if not cbd_model.FIFO_DEPTH <= capacity <= cbd_model.FIFO_DEPTH + 32:
+                    self.failures.append(f"a blocked link kept {capacity} singles, outside "
+                                         f"{cbd_model.FIFO_DEPTH} to {cbd_model.FIFO_DEPTH + 32}")
+                return capacity
+        return cbd_model.FIFO_DEPTH
+
+    def _observed_frames(self):
+        counts = {}
+        for records in self._split(self.observed.fr):
+            header = records[0]
+            key = (bits_of(header, 83, 52), bits_of(header, 48, 0))
+            counts[key] = {(bits_of(value, 123, 119), bits_of(value, 118, 114)):
+                           bits_of(value, 39, 0) for value in records if value >> 124 == 0xA}
+        return counts
+
+    # Frames
+
+    def _split(self, records):
+        frames = []
+        for value in records:
+            if value >> 124 == cbd_model.REC_HEADER:
+                frames.append([value])
+            elif frames:
+                frames[-1].append(value)
+            else:
+                self.failures.append(f"frame record {value:032x} before any header")
+        return frames
+
+    def check_frames(self):
+        expected = self.model.frames()
+        position = 0
+        self.frame_pairs = []
+        for records in self._split(self.observed.fr):
+            header = records[0]
+            index, start = bits_of(header, 83, 52), bits_of(header, 48, 0)
+            found = None
+            for candidate in range(position, len(expected)):
+                frame = expected[candidate]
+                if frame.index == index and frame.start & cbd_model.TICK_MASK == start:
+                    found = candidate
+                    break
+            if found is None:
+                self.failures.append(f"frame {index} starting at tick {start} is not in the model")
+                continue
+            for skipped in expected[position:found]:
+                if skipped.required and not self.stim.frame_loss:
+                    self.failures.append(f"frame {skipped.index} of run {skipped.run} is missing")
+            position = found + 1
+            self.frame_pairs.append((expected[found], records))
+            self._compare_frame(expected[found], records)
+        for frame in expected[position:]:
+            if frame.required and not self.stim.frame_loss:
+                self.failures.append(f"frame {frame.index} of run {frame.run} is missing")
+        self.info.append(f"frames compared {len(self.frame_pairs)} of {len(expected)} modelled")
+
+    def _compare_frame(self, frame, records):
+        links = self.stim.links
+        total = cbd_model.frames_record_count(links)
+        name = f"run {frame.run} frame {frame.index}"
+        if len(records) != total and not self.stim.frame_loss:
+            self.failures.append(f"{name}: {len(records)} records, expected {total}")
+        header = records[0]
+        if bits_of(header, 84, 84) != int(frame.truncated):
+            self.failures.append(f"{name}: truncated flag {bits_of(header, 84, 84)}")
+        if not self.stim.frame_loss and bits_of(header, 123, 92):
+            self.failures.append(f"{name}: header reports {bits_of(header, 123, 92)} lost")
+        if bits_of(header, 91, 85) or bits_of(header, 51, 49):
+            self.failures.append(f"{name}: header reserved bits set")
+        mant = None
+        for position, value in enumerate(records[1:], 1):
+            if position == 1:
+                mant = self._compare_times(frame, value, name)
+            elif position < 2 + 19 * links:
+                slot = position - 2
+                module, item = slot // 19, cbd_model.MODULE_ITEMS[slot % 19]
+                self._compare_counter(frame, value, module, item, mant, name)
+            elif position < 7 + 19 * links:
+                self._compare_global(frame, value, position - 2 - 19 * links, name)
+            elif position == 7 + 19 * links:
+                if value != (cbd_model.REC_TRAILER << 124 | frame.index << 92 | total << 76):
+                    self.failures.append(f"{name}: trailer {value:032x}")
+            else:
+                self.failures.append(f"{name}: extra record {value:032x}")
+        if len(records) == total:
+            arrived = sum(bits_of(value, 39, 0) for value in records[2:2 + 19 * links]
+                          if bits_of(value, 118, 114) <= cbd_model.ITEM["range"])
+            if arrived != frame.arrivals:
+                self.failures.append(f"{name}: outcomes add up to {arrived}, {frame.arrivals} "
+                                     "singles counted in the frame")
+
+    def _compare_times(self, frame, value, name):
+        if value >> 124 != cbd_model.REC_TIMES or bits_of(value, 123, 80):
+            self.failures.append(f"{name}: times record {value:032x}")
+            return None
+        length = bits_of(value, 39, 0)
+        mant = bits_of(value, 71, 40)
+        exponent = cbd_model.signed(bits_of(value, 79, 72), 8)
+        low, high = frame.length
+        if not low <= length <= high:
+            self.failures.append(f"{name}: length {length}, expected {low} to {high}")
+        error = cbd_model.decay_error(frame.factor(length), mant, exponent)
+        if error >= DECAY_LIMIT:
+            self.failures.append(f"{name}: decay factor 0x{mant:08x} x 2^{exponent} is off by "
+                                 f"{error:.3g} relative")
+        return mant
+
+    def _compare_counter(self, frame, value, module, item, mant, name):
+        what = f"{name} module {module} item {item}"
+        if (value >> 124 != cbd_model.REC_MODULE or bits_of(value, 123, 119) != module
+                or bits_of(value, 118, 114) != item or bits_of(value, 113, 112)):
+            self.failures.append(f"{what}: record {value:032x} out of place")
+            return
+        raw = bits_of(value, 39, 0)
+        corrected = bits_of(value, 111, 40)
+        bounds = frame.counters.get((module, item))
+        if bounds is not None and not bounds[0] <= raw <= bounds[1]:
+            span = f"{bounds[0]}" if bounds[0] == bounds[1] else f"{bounds[0]} to {bounds[1]}"
+            label = cbd_model.OUTCOMES[item] if item < len(cbd_model.OUTCOMES) else item
+            self.failures.append(f"{what} ({label}): {raw}, expected {span}")
+        wanted = raw * mant if item in cbd_model.STAT_ITEMS and mant is not None else 0
+        if corrected != wanted:
+            self.failures.append(f"{what}: corrected {corrected}, expected {wanted}")
+
+    def _compare_global(self, frame, value, item, name):
+        what = f"{name} global {cbd_model.GLOBAL_ITEMS[item]}"
+        if (value >> 124 != cbd_model.REC_GLOBAL or bits_of(value, 123, 119)
+                or bits_of(value, 118, 114) != item or bits_of(value, 113, 40)):
+            self.failures.append(f"{what}: record {value:032x} out of place")
+            return
+        bounds = frame.globals.get(item)
+        raw = bits_of(value, 39, 0)
+        if bounds is not None and not bounds[0] <= raw <= bounds[1]:
+            self.failures.append(f"{what}: {raw}, expected {bounds[0]} to {bounds[1]}")
+
+    # List-mode records and conservation
+
+    def check_records(self):
+        pairs = self.model.pairs()
+        everything = Counter(record for record, _, _ in pairs)
+        required = Counter(record for record, _, needed in pairs if needed)
+        seen = Counter(self.observed.lm)
+        stray = seen - everything
+        for record in list(stray.elements())[:SHOWN]:
+            self.failures.append(f"list-mode record {record:032x} was never formed by the model")
+        if self.stim.lossless:
+            missing = required - seen
+            for record in list(missing.elements())[:SHOWN]:
+                self.failures.append(f"list-mode record {record:032x} is missing")
+            if missing:
+                self.failures.append(f"{sum(missing.values())} list-mode records missing")
+        owners = defaultdict(list)
+        for record, frame, _ in pairs:
+            owners[record].append(frame)
+        found = Counter()
+        for record in (seen & everything).elements():
+            frame = owners[record].pop(0) if owners[record] else None
+            if frame is not None:
+                found[id(frame)] += 1
+        self._conservation(found)
+        self.info.append(f"list-mode records found {sum(seen.values())}, formed by the model "
+                         f"{sum(everything.values())}, required {sum(required.values())}")
+
+    def _conservation(self, found):
+        links = self.stim.links
+        formed = lost = written = 0
+        stall = 0
+        for frame, records in self.frame_pairs:
+            if len(records) != cbd_model.frames_record_count(links):
+                continue
+            first = 2 + 19 * links
+            globals_ = [bits_of(value, 39, 0) for value in records[first:first + 5]]
+            stall += globals_[1]
+            losses = globals_[2] + globals_[3] + globals_[4]
+            if not self.stim.mem_errors and globals_[4]:
+                self.failures.append(f"run {frame.run} frame {frame.index}: records lost to a bus "
+                                     "error with no error response")
+            if frame.required and not self.stim.mem_errors:
+                if frame.formed != found[id(frame)] + losses:
+                    self.failures.append(
+                        f"run {frame.run} frame {frame.index}: {frame.formed} pairs, "
+                        f"{found[id(frame)]} records found and {losses} counted lost")
+            if frame.required:
+                formed += frame.formed
+                written += found[id(frame)]
+                lost += losses
+        if self.stim.mem_errors and formed != written + lost:
+            self.failures.append(f"{formed} pairs in complete frames, {written} records found and "
+                                 f"{lost} counted lost")
+        monitor = self.observed.dma_stall
+        if monitor is None:
+            self.failures.append("no dma_stall_ticks line")
+        elif stall > monitor:
+            self.failures.append(f"frames count {stall} DMA stall ticks, the bus monitor {monitor}")
+        elif self.stim.mem_stall == 0 and monitor:
+            self.failures.append(f"bus monitor counts {monitor} stall ticks with a memory that "
+                                 "never stalls")
+        self.info.append(f"DMA stall ticks: frames {stall}, bus monitor {monitor}")
+
+    def check_covers(self):
+        """Counters the scenario exists to exercise must be nonzero somewhere."""
+        for name in self.stim.covers:
+            total = 0
+            for _, records in self.frame_pairs:
+                for value in records[2:]:
+                    kind, item = value >> 124, bits_of(value, 118, 114)
+                    if (kind == cbd_model.REC_MODULE and name in cbd_model.ITEM
+                            and item == cbd_model.ITEM[name]):
+                        total += bits_of(value, 39, 0)
+                    if (kind == cbd_model.REC_GLOBAL and name in cbd_model.GLOBAL_ITEMS
+                            and item == cbd_model.GLOBAL_ITEMS.index(name)):
+                        total += bits_of(value, 39, 0)
+            if name not in cbd_model.ITEM and name not in cbd_model.GLOBAL_ITEMS:
+                self.failures.append(f"unknown cover point {name}")
+            elif total == 0:
+                self.failures.append(f"cover point {name} never counted")
+            else:
+                self.info.append(f"cover {name}: {total}")
+
+    def check_latency(self):
+        if not self.stim.latency:
+            return
+        bound = self.model.latency_bound()
+        seen = self.observed.latency_max
+        if seen is None:
+            self.failures.append("no latency_max line")
+        elif seen > bound:
+            self.failures.append(f"decision latency {seen} cycles, bound {bound}")
+        else:
+            self.info.append(f"decision latency {seen} cycles, bound {bound}")
+
+    def run(self):
+        self.check_refusals()
+        self.check_registers()
+        self.check_frames()
+        self.check_records()
+        self.check_covers()
+        self.check_latency()
+        if self.observed.cycles is None:
+            self.failures.append("no cycles line")
+        return not self.failures
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("name")
+    parser.add_argument("--stim", help="stimulus file (default build/top/<name>.stim)")
+    parser.add_argument("--out", help="testbench output (default build/top/<name>.out)")
+    args = parser.parse_args()
+    stim_path = Path(args.stim or ROOT / "build" / "top" / f"{args.name}.stim")
+    out_path = Path(args.out or ROOT / "build" / "top" / f"{args.name}.out")
+    for path in (stim_path, out_path):
+        if not path.exists():
+            print(f"FAIL {args.name} missing {path}")
+            return 1
+    try:
+        stim = cbd_model.Stimulus(stim_path.read_text(), args.name)
+    except ValueError as error:
+        print(f"FAIL {args.name} {error}")
+        return 1
+    checker = Checker(stim, Observed(out_path.read_text()))
+    passed = checker.run()
+    for line in checker.info:
+        print(f"  {line}")
+    if passed:
+        print(f"PASS {args.name}")
+        return 0
+    print(f"FAIL {args.name} ({len(checker.failures)} differences)")
+    for line in checker.failures[:SHOWN]:
+        print(f"  {line}")
+    return 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,535 @@
+#!/usr/bin/env python3
+"""Expand a scenario (dv/tests/cases/<name>.scn) into a stimulus file for the top testbench."""
+
+import argparse
+import bisect
+import random
+import sys
+from collections import defaultdict
+from pathlib import Path
+
+sys.path.insert(0, str(Path(__file__).resolve().parent))
+import cbd_model  # noqa: E402
+
+ROOT = Path(__file__).resolve().parents[2]
+CASES = ROOT / "dv" / "tests" / "cases"
+OUT = ROOT / "build" / "top"
+
+ACCESS_SPACING = 16
+ACCESS_PUSH_LIMIT = 1000
+WIDE_REGISTERS = {
+    "FRAME_LENGTH": ("FRAME_LENGTH_LO", "FRAME_LENGTH_HI"),
+    "FRAME_START": ("FRAME_START_LO", "FRAME_START_HI"),
+    "T_REF": ("T_REF_LO", "T_REF_HI"),
+    "APPLY_TIME": ("APPLY_TIME_LO", "APPLY_TIME_HI"),
+    "TIME_SET": ("TIME_SET_LO", "TIME_SET_HI"),
+    "LM_BASE": ("LM_BASE_LO", "LM_BASE_HI"),
+    "FR_BASE": ("FR_BASE_LO", "FR_BASE_HI"),
+}
+RING_DEFAULTS = dict(LM_BASE=0x10_0000, LM_SIZE=4096, FR_BASE=0x80_0000, FR_SIZE=1024)
+
+
+class ScenarioError(Exception):
+    pass
+
+
+def accept_rows(pattern, links):
+    """ACCEPT rows for a named table: all, none, same, or oppositeK (the opposite 2K+1 modules)."""
+    rows = []
+    for row in range(links):
+        bits = 0
+        for column in range(row, links):
+            distance = (column - row) % links
+            if pattern == "all":
+                accepted = True
+            elif pattern == "none":
+                accepted = False
+            elif pattern == "same":
+                accepted = column == row
+            elif pattern.startswith("opposite"):
+                spread = int(pattern[len("opposite"):])
+                accepted = abs(distance - links // 2) <= spread
+            else:
+                raise ScenarioError(f"unknown acceptance table '{pattern}'")
+            bits |= int(accepted) << column
+        rows.append(bits)
+    return rows
+
+
+class Generator:
+    def __init__(self, text, name):
+        self.name = name
+        self.lines = []
+        for number, raw in enumerate(text.splitlines(), 1):
+            words = raw.split("#", 1)[0].split()
+            if words:
+                self.lines.append((number, words))
+        self.build = "small"
+        self.links = cbd_model.BUILDS["small"]["links"]
+        self.seed = 1
+        self.header = []
+        self.directives = [f"#@ scenario {name}"]
+        self.accesses = []
+        self.words = []
+        self.syncs = []
+        self.resets = []
+        self.end = None
+        self.frame_len_min = 20000
+        self.time_events = []
+        self.frame_start = 0
+        self.energy = (0, 1023)
+        self.window = 230
+        self.delay = 14400
+        self.lateness = 1024
+        self.next_access = 0
+
+    # Time base, as the model sees it at the nominal write effect
+
+    def local(self, cycle):
+        value, since = 0, 0
+        for when, kind, amount in sorted(self.time_events):
+            if when > cycle:
+                break
+            if kind == "reset":
+                value, since = 0, when
+            else:
+                value, since = amount, when
+        return value + cycle - since
+
+    def cycle_of(self, tick, after):
+        """First cycle at or after 'after' whose local time is at least tick."""
+        starts = sorted({after} | {when for when, _, _ in self.time_events if when > after})
+        for number, start in enumerate(starts):
+            if self.local(start) > tick and number > 0:
+                continue
+            cycle = start + max(0, tick - self.local(start))
+            if number + 1 == len(starts) or cycle < starts[number + 1]:
+                return cycle
+        raise ScenarioError(f"local time never reaches tick {tick} after cycle {after}")
+
+    # Expressions
+
+    def evaluate(self, text, cycle=0):
+        names = dict(L=self.local(cycle), S=self.frame_start, C=cycle, ms=450_000, us=450,
+                     NS=57.6, W=self.window, D=self.delay)
+        try:
+            value = eval(text, {"__builtins__": {}, "int": int, "round": round}, names)
+        except Exception as error:
+            raise ScenarioError(f"cannot evaluate '{text}': {error}") from None
+        return int(value)
+
+    # Registers
+
+    def access(self, cycle, kind, name, data=0, response=None, strobe=None):
+        if self.next_access - cycle > ACCESS_PUSH_LIMIT:
+            raise ScenarioError(f"access wanted at {cycle} waits until {self.next_access}: "
+                                "register commands must come in cycle order")
+        cycle = max(cycle, self.next_access)
+        self.next_access = cycle + ACCESS_SPACING
+        address = name if isinstance(name, int) else self.address(name)
+        if kind == "W":
+            line = f"reg {cycle} W {address} {data & 0xFFFFFFFF}"
+            if response or strobe is not None:
+                line += f" {response or 'OKAY'}"
+            if strobe is not None:
+                line += f" {strobe}"
+        else:
+            line = f"reg {cycle} R {address}"
+            if data is not None:
+                line += f" {data & 0xFFFFFFFF}"
+        self.accesses.append((cycle, line))
+        return cycle
+
+    def address(self, name):
+        try:
+            return cbd_model.register_address(name)
+        except KeyError:
+            if name.startswith("0x") or name.isdigit():
+                return int(name, 0)
+            raise ScenarioError(f"unknown register '{name}'") from None
+
+    def write_named(self, cycle, name, value, response=None):
+        """Write a register by name, splitting the wide ones into their LO and HI words."""
+        if name in WIDE_REGISTERS:
+            low, high = WIDE_REGISTERS[name]
+            cycle = self.access(cycle, "W", low, value & 0xFFFFFFFF, response)
+            return self.access(cycle, "W", high, value >> 32, response)
+        if name == "ENERGY" and isinstance(value, tuple):
+            self.energy = value
+            value = value[0] | value[1] << 16
+        if name == "ACCEPT":
+            for row, bits in enumerate(accept_rows(value, self.links)):
+                cycle = self.access(cycle, "W", f"ACCEPT{row}", bits, response)
+            return cycle
+        if name == "WINDOW":
+            self.window = value
+        if name == "DELAY":
+            self.delay = value
+        if name == "LATENESS":
+            self.lateness = value
+        return self.access(cycle, "W", name, value, response)
+
+    def setting(self, text, cycle):
+        name, _, value = text.partition("=")
+        if name == "ENERGY":
+            low, high = value.split(":")
+            return name, (self.evaluate(low), self.evaluate(high))
+        if name == "ACCEPT":
+            return name, value
+        return name, self.evaluate(value, cycle)
+
+    # Commands
+
+    def run(self):
+        # Time loads first, so that every later line sees the local time it will have
+        for number, words in self.lines:
+            if words[0] not in ("reset", "time_load", "sync"):
+                continue
+            cycle = int(words[1], 0)
+            if words[0] == "reset":
+                self.time_events.append((cycle + int(words[2], 0), "reset", 0))
+            elif words[0] == "time_load" and "SLVERR" not in words:
+                value = self.evaluate(words[2])
+                self.time_events.append((cycle + 2 * ACCESS_SPACING + cbd_model.WRITE_NOMINAL,
+                                         "load", value))
+            elif words[0] == "sync" and "load" in words:
+                self.time_events.append((cycle + 1, "load", self.pending_time_set(number)))
+        for number, words in self.lines:
+            try:
+                self.command(words)
+            except (ScenarioError, ValueError, IndexError) as error:
+                raise ScenarioError(f"{self.name}.scn:{number}: {error}") from None
+        if self.end is None:
+            raise ScenarioError(f"{self.name}.scn: no end")
+        return self.text()
+
+    def pending_time_set(self, number):
+        """TIME_SET as the scenario last set it before this line."""
+        value = 0
+        for other, words in self.lines:
+            if other >= number:
+                break
+            if words[0] == "time_set":
+                value = self.evaluate(words[2])
+        return value
+
+    def command(self, words):
+        key = words[0]
+        options = dict(word.split("=", 1) for word in words if "=" in word)
+        if key == "build":
+            self.build = words[1]
+            self.links = cbd_model.BUILDS[self.build]["links"]
+        elif key == "seed":
+            self.seed = int(words[1], 0)
+        elif key == "end":
+            self.end = int(words[1], 0)
+        elif key == "frame_len_min":
+            self.frame_len_min = int(words[1], 0)
+        elif key in ("mem", "host", "mem_error"):
+            self.header.append(" ".join(words))
+        elif key == "expect":
+            self.directives.append("#@ " + " ".join(words[1:]))
+        elif key == "episode":
+            self.directives.append("#@ episode " + " ".join(words[1:5]))
+        elif key == "write":
+            cycle = int(words[1], 0)
+            name = words[2]
+            value = self.evaluate(words[3], cycle)
+            response = words[4] if len(words) > 4 and words[4] in ("OKAY", "SLVERR") else None
+            strobe = int(options["strobe"], 0) if "strobe" in options else None
+            if name in WIDE_REGISTERS and strobe is None:
+                self.write_named(cycle, name, value, response)
+            else:
+                self.access(cycle, "W", name, value, response, strobe)
+        elif key == "read":
+            cycle = int(words[1], 0)
+            if len(words) > 3 and "/" in words[3]:
+                mask, value = (self.evaluate(part) for part in words[3].split("/"))
+                cycle = self.access(cycle, "R", words[2], None)
+                self.directives.append(f"#@ expect {len(self.accesses) - 1} {mask} {value}")
+            else:
+                value = self.evaluate(words[3], cycle) if len(words) > 3 else None
+                self.access(cycle, "R", words[2], value)
+        elif key == "set":
+            cycle = int(words[1], 0)
+            for text in words[2:]:
+                name, value = self.setting(text, cycle)
+                cycle = self.write_named(cycle, name, value) + ACCESS_SPACING
+        elif key == "rings":
+            cycle = int(words[1], 0)
+            for name, value in RING_DEFAULTS.items():
+                value = self.evaluate(options[name]) if name in options else value
+                cycle = self.write_named(cycle, name, value) + ACCESS_SPACING
+        elif key == "start":
+            cycle = int(words[1], 0)
+            response = words[2] if len(words) > 2 and words[2] in ("OKAY", "SLVERR") else None
+            enable = cycle + 2 * ACCESS_SPACING
+            if "at" in options:
+                self.frame_start = self.evaluate(options["at"], enable)
+            else:
+                ahead = self.evaluate(options.get("ahead", "2000"), enable)
+                self.frame_start = self.local(enable) + ahead
+            self.write_named(cycle, "FRAME_START", self.frame_start & cbd_model.TICK_MASK)
+            self.access(enable, "W", "CONTROL", 1, response)
+        elif key == "stop":
+            response = words[2] if len(words) > 2 else None
+            self.access(int(words[1], 0), "W", "CONTROL", 0, response)
+        elif key == "time_set":
+            self.write_named(int(words[1], 0), "TIME_SET", self.evaluate(words[2]))
+        elif key == "time_load":
+            planned = int(words[1], 0) + 2 * ACCESS_SPACING
+            cycle = self.write_named(int(words[1], 0), "TIME_SET", self.evaluate(words[2]))
+            response = words[3] if len(words) > 3 else None
+            cycle = self.access(cycle + ACCESS_SPACING, "W", "COMMAND", cbd_model.COMMAND_TIME_LOAD,
+                                response)
+            if cycle != planned:
+                raise ScenarioError(f"time_load command lands at {cycle}, not {planned}")
+        elif key == "arm":
+            self.arm(words, options)
+        elif key == "sync":
+            self.syncs.append(int(words[1], 0))
+        elif key == "reset":
+            self.resets.append((int(words[1], 0), int(words[2], 0)))
+            self.next_access = int(words[1], 0) + int(words[2], 0)
+        elif key == "poisson":
+            self.poisson(words, options)
+        elif key in ("single", "heartbeat", "epoch", "word"):
+            self.directed(key, words, options)
+        elif key == "burst":
+            first, count, link = (int(word, 0) for word in words[1:4])
+            step = int(options.get("step", "1"), 0)
+            extra = [word for word in words[4:] if not word.startswith("step=")]
+            for number in range(count):
+                cycle = first + number * step
+                self.directed("single", ["single", str(cycle), str(link), *extra],
+                              dict(word.split("=", 1) for word in extra))
+        else:
+            raise ScenarioError(f"unknown command '{key}'")
+
+    def arm(self, words, options):
+        cycle = int(words[1], 0)
+        response = options.get("expect")
+        for text in words[2:]:
+            if text.startswith(("at=", "expect=")):
+                continue
+            name, value = self.setting(text, cycle)
+            cycle = self.write_named(cycle, name, value, options.get("shadow")) + ACCESS_SPACING
+        if "at" in options:
+            apply_time = self.evaluate(options["at"], cycle)
+            cycle = self.write_named(cycle, "APPLY_TIME", apply_time & cbd_model.TICK_MASK,
+                                     options.get("shadow")) + ACCESS_SPACING
+        self.access(cycle, "W", "COMMAND", cbd_model.COMMAND_ARM, response)
+
+    # Link words
+
+    def add_word(self, cycle, link, value, movable=False):
+        self.words.append((cycle, link, value & 0xFFFF_FFFF_FFFF_FFFF, movable))
+
+    def directed(self, key, words, options):
+        link = int(words[2], 0)
+        movable = words[1] == "auto"
+        if movable:
+            # Arrive with the lag of the heartbeat background, so the link stays in order.
+            tick = self.evaluate(options["t"])
+            units = self.evaluate(options.get("u", "0"))
+            lag = self.evaluate(options.get("lag", "100"))
+            after = self.evaluate(options.get("after", "0"))
+            cycle = self.cycle_of(tick + lag + -(-units // cbd_model.UNITS_PER_TICK), after)
+        else:
+            cycle = int(words[1], 0)
+        if key == "word":
+            self.add_word(cycle, link, int(words[3], 16))
+            return
+        if key == "epoch":
+            text = words[3]
+            if text == "auto":
+                value = (self.local(cycle) * cbd_model.UNITS_PER_TICK >> 40) & 0xFFFF
+            else:
+                value = self.evaluate(text, cycle)
+            self.add_word(cycle, link, 1 << 62 | value)
+            return
+        units = self.evaluate(options.get("t", "L-100"), cycle) * cbd_model.UNITS_PER_TICK
+        units += self.evaluate(options.get("u", "0"), cycle)
+        low = units & cbd_model.LOW_MASK
+        if key == "heartbeat":
+            dead = self.evaluate(options.get("dead", "0"))
+            self.add_word(cycle, link, 2 << 62 | dead << 40 | low, movable)
+            return
+        energy = self.evaluate(options.get("e", "511"))
+        crystal = self.evaluate(options.get("x", str(link)))
+        pileup = self.evaluate(options.get("p", "0"))
+        self.add_word(cycle, link, pileup << 61 | crystal << 50 | energy << 40 | low, movable)
+
+    def poisson(self, words, options):
+        first, last = int(words[1], 0), int(words[2], 0)
+        rng = random.Random(self.evaluate(options.get("seed", str(self.seed))) * 7919 + first)
+        links = self.link_list(options.get("links", "all"))
+        rate = float(options.get("rate", "0.0178"))
+        late_low, late_high = (int(part) for part in options.get(
+            "lateness", f"0:{self.lateness - 128}").split(":"))
+        period = int(options.get("heartbeat", "64"))
+        inside = float(options.get("inwindow", "0.6"))
+        pileup = float(options.get("pileup", "0.0"))
+        dead_low, dead_high = (int(part) for part in options.get("dead", "0:0").split(":"))
+        epochs = options.get("epochs", "auto")
+        begin = None
+        if "begin" in options:
+            begin = self.evaluate(options["begin"], first) * cbd_model.UNITS_PER_TICK
+        quiet = [tuple(int(part, 0) for part in span.split(":"))
+                 for span in options.get("quiet", "").split(",") if span]
+        energy_low, energy_high = self.energy
+        outside = [value for value in range(1024) if not energy_low <= value <= energy_high]
+        start_tick = self.local(first) - late_high
+        stop_tick = self.local(last) - late_high
+        for link in links:
+            items = []
+            time = start_tick * cbd_model.UNITS_PER_TICK
+            end = stop_tick * cbd_model.UNITS_PER_TICK
+            while rate > 0:
+                time += max(1, int(rng.expovariate(rate) * cbd_model.UNITS_PER_TICK))
+                if time >= end:
+                    break
+                if begin is None or time >= begin:
+                    items.append((time, 0))
+            beat = start_tick + rng.randrange(period)
+            while beat < stop_tick:
+                items.append((beat * cbd_model.UNITS_PER_TICK, 1))
+                beat += period
+            items.sort()
+            arrival = first - 1
+            previous_epoch = None
+            for time, kind in items:
+                tick = time // cbd_model.UNITS_PER_TICK
+                lateness = rng.randint(late_low, late_high)
+                arrival = max(arrival + 1, self.cycle_of(tick + lateness, first))
+                if arrival + 1 > last or any(low <= arrival <= high + 1 for low, high in quiet):
+                    continue
+                # The ASIC sends the new epoch just ahead of the first word past its wrap.
+                epoch = (time >> 40) & 0xFFFF
+                if epochs == "auto" and previous_epoch is not None and epoch != previous_epoch:
+                    self.add_word(arrival, link, 1 << 62 | epoch)
+                    arrival += 1
+                previous_epoch = epoch
+                lag = self.local(arrival) - tick
+                if lag >= self.lateness - 64:
+                    raise ScenarioError(f"link {link} lags {lag} ticks at cycle {arrival}")
+                low = time & cbd_model.LOW_MASK
+                if kind == 1:
+                    dead = rng.randint(dead_low, dead_high) if tick >= self.frame_start else 0
+                    self.add_word(arrival, link, 2 << 62 | dead << 40 | low, movable=True)
+                    continue
+                if rng.random() < inside or not outside:
+                    energy = rng.randint(energy_low, energy_high)
+                else:
+                    energy = rng.choice(outside)
+                flag = int(rng.random() < pileup)
+                crystal = rng.randrange(2048)
+                self.add_word(arrival, link, flag << 61 | crystal << 50 | energy << 40 | low)
+
+    def link_list(self, text):
+        if text == "all":
+            return list(range(self.links))
+        chosen = []
+        for part in text.split(","):
+            low, _, high = part.partition("-")
+            chosen += list(range(int(low), int(high or low) + 1))
+        return chosen
+
+    # Output
+
+    def settle_words(self):
+        """Give every word its own cycle on its link, keeping each link in time order.
+
+        Background heartbeats and singles placed by time may move a few cycles off a taken one, to
+        the nearest cycle that keeps the link's words in order.
+        """
+        placed = defaultdict(dict)
+        loose = []
+        for cycle, link, value, movable in self.words:
+            if movable:
+                loose.append((cycle, link, value))
+            elif cycle in placed[link]:
+                raise ScenarioError(f"two words on link {link} at cycle {cycle}")
+            else:
+                placed[link][cycle] = value
+        order = {link: sorted(cycles) for link, cycles in placed.items()}
+        for cycle, link, value in sorted(loose, key=lambda word: (word[1], word[0])):
+            taken = placed[link]
+            cycles = order.setdefault(link, [])
+            for shift in (0, 1, -1, 2, -2, 3, -3, 4, -4):
+                candidate = cycle + shift
+                if candidate in taken:
+                    continue
+                if shift == 0 or self.fits(taken, cycles, candidate, value):
+                    break
+            else:
+                raise ScenarioError(f"no free cycle near {cycle} on link {link}")
+            taken[candidate] = value
+            bisect.insort(cycles, candidate)
+        self.words = sorted((cycle, link, value) for link, taken in placed.items()
+                            for cycle, value in taken.items())
+
+    @staticmethod
+    def fits(taken, cycles, candidate, value):
+        """Whether a word can go at this cycle without breaking the time order of its link."""
+        if value >> 62 not in (0, 2):
+            return True
+        position = bisect.bisect_left(cycles, candidate)
+        for neighbour, earlier in ((position - 1, True), (position, False)):
+            if not 0 <= neighbour < len(cycles):
+                continue
+            other = taken[cycles[neighbour]]
+            if other >> 62 not in (0, 2):
+                continue
+            difference = (value & cbd_model.LOW_MASK) - (other & cbd_model.LOW_MASK)
+            ahead = cbd_model.signed(difference, cbd_model.LINK_TIME_BITS)
+            if (earlier and ahead < 0) or (not earlier and ahead > 0):
+                return False
+        return True
+
+    def text(self):
+        self.settle_words()
+        lines = [f"# Generated by dv/model/gen_stim.py from dv/tests/cases/{self.name}.scn",
+                 f"build {self.build}", f"frame_len_min {self.frame_len_min}"]
+        lines += self.directives
+        if not any(line.startswith("mem ") for line in self.header):
+            lines.append("mem 0 1")
+        if not any(line.startswith("host ") for line in self.header):
+            lines.append("host 64 64")
+        lines += self.header
+        events = [(cycle, 0, line) for cycle, line in self.accesses]
+        events += [(cycle, 1, f"sync {cycle}") for cycle in self.syncs]
+        events += [(cycle, 2, f"reset {cycle} {length}") for cycle, length in self.resets]
+        events += [(cycle, 3, f"word {cycle} {link} {value:016x}")
+                   for cycle, link, value in self.words]
+        events.sort(key=lambda event: (event[0], event[1]))
+        lines += [line for _, _, line in events]
+        lines.append(f"end {self.end}")
+        return "\n".join(lines) + "\n"
+
+
+def generate(name, cases=CASES):
+    path = Path(cases) / f"{name}.scn"
+    if not path.exists():
+        raise ScenarioError(f"no scenario {path}")
+    return Generator(path.read_text(), name).run()
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("name", help="scenario name, without .scn")
+    parser.add_argument("-o", "--output", help="stimulus file (default build/top/<name>.stim)")
+    args = parser.parse_args()
+    try:
+        text = generate(args.name)
+    except ScenarioError as error:
+        print(f"FAIL {args.name} {error}")
+        return 1
+    output = Path(args.output) if args.output else OUT / f"{args.name}.stim"
+    output.parent.mkdir(parents=True, exist_ok=True)
+    output.write_text(text)
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

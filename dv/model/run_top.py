@@ -1,0 +1,156 @@
+#!/usr/bin/env python3
+"""Generate, build, simulate and check one top-level scenario."""
+
+import argparse
+import fcntl
+import os
+import subprocess
+import sys
+import time
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parents[2]
+sys.path.insert(0, str(Path(__file__).resolve().parent))
+import check  # noqa: E402
+import cbd_model  # noqa: E402
+import gen_stim  # noqa: E402
+
+WORK = ROOT / "build" / "top"
+BUILD_TIMEOUT = 1800
+RUN_TIMEOUT = 600
+SEED = 1
+
+
+def file_list(build):
+    return ROOT / "dv" / "top" / f"tb_cbd_top_{build}.f"
+
+
+def sources(listing, seen=None):
+    """Every file a Verilator file list pulls in, nested lists and include folders too."""
+    seen = set() if seen is None else seen
+    listing = Path(listing)
+    if listing in seen:
+        return seen
+    seen.add(listing)
+    words = []
+    for line in listing.read_text().splitlines():
+        words += line.split("//", 1)[0].split()
+    for position, word in enumerate(words):
+        if word == "-f" and position + 1 < len(words):
+            sources(ROOT / words[position + 1], seen)
+        elif word.startswith("+incdir+"):
+            folder = ROOT / word[len("+incdir+"):]
+            seen.update(path for path in folder.glob("*") if path.is_file())
+        elif word.endswith((".sv", ".svh", ".v", ".vlt")) and not word.startswith(("-", "+")):
+            seen.add(ROOT / word)
+    return seen
+
+
+def build(name, build_kind):
+    """Build the testbench for one build once, guarded against parallel test runs."""
+    listing = file_list(build_kind)
+    if not listing.exists():
+        return f"testbench file list {listing.relative_to(ROOT)} is missing"
+    folder = WORK / build_kind
+    folder.mkdir(parents=True, exist_ok=True)
+    binary = folder / "obj" / "Vtb"
+    with open(folder / "build.lock", "w") as lock:
+        fcntl.flock(lock, fcntl.LOCK_EX)
+        inputs = sources(listing)
+        missing = [path for path in inputs if not path.exists()]
+        if missing:
+            return f"{missing[0].relative_to(ROOT)} is missing"
+        newest = max(path.stat().st_mtime for path in inputs)
+        if binary.exists() and binary.stat().st_mtime >= newest:
+            return None
+        command = ["verilator", "--binary", "--timing", "--assert", "-Wall", "-Wno-fatal",
+                   "--x-assign", "unique", "--x-initial", "unique", "-j", str(os.cpu_count() or 1),
+                   "--top-module", "tb", "-f", str(listing.relative_to(ROOT)),
+                   "-Mdir", str((folder / "obj").relative_to(ROOT)), "-o", "Vtb"]
+        log = folder / "build.log"
+        with open(log, "w") as handle:
+            try:
+                result = subprocess.run(command, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT,
+                                        timeout=BUILD_TIMEOUT)
+            except subprocess.TimeoutExpired:
+                return "testbench build timed out"
+        if result.returncode != 0 or not binary.exists():
+            return f"testbench build failed, see {log.relative_to(ROOT)}"
+    return None
+
+
+def simulate(name, build_kind, stim, out):
+    binary = WORK / build_kind / "obj" / "Vtb"
+    log = WORK / f"{name}.log"
+    command = [str(binary), f"+verilator+seed+{SEED}", "+verilator+rand+reset+2",
+               f"+stim={stim.relative_to(ROOT)}", f"+out={out.relative_to(ROOT)}", f"+name={name}"]
+    started = time.monotonic()
+    with open(log, "w") as handle:
+        try:
+            result = subprocess.run(command, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT,
+                                    timeout=RUN_TIMEOUT)
+        except subprocess.TimeoutExpired:
+            return f"simulation passed {RUN_TIMEOUT} s", []
+    lines = log.read_text(errors="replace").splitlines()
+    print(f"  simulation {time.monotonic() - started:.1f} s, log {log.relative_to(ROOT)}")
+    failed = [line for line in lines if line.startswith(("FAIL", "%Error"))]
+    if result.returncode != 0:
+        return f"testbench exited {result.returncode}", failed or lines[-5:]
+    if failed:
+        return "testbench reported a failure", failed
+    if f"PASS {name}" not in (line.strip() for line in lines):
+        return f"testbench printed no 'PASS {name}'", lines[-5:]
+    return None, []
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("name", help="scenario name in dv/tests/cases")
+    parser.add_argument("--no-sim", action="store_true",
+                        help="reuse build/top/<name>.out from an earlier run")
+    args = parser.parse_args()
+    name = args.name
+    WORK.mkdir(parents=True, exist_ok=True)
+    stim_path = WORK / f"{name}.stim"
+    out_path = WORK / f"{name}.out"
+
+    try:
+        text = gen_stim.generate(name)
+    except gen_stim.ScenarioError as error:
+        print(f"FAIL {name} {error}")
+        return 1
+    stim_path.write_text(text)
+    stim = cbd_model.Stimulus(text, name)
+
+    if not args.no_sim:
+        problem = build(name, stim.build)
+        if problem:
+            print(f"FAIL {name} {problem}")
+            return 1
+        if out_path.exists():
+            out_path.unlink()
+        problem, lines = simulate(name, stim.build, stim_path, out_path)
+        if problem:
+            for line in lines:
+                print(f"  tb: {line}")
+            print(f"FAIL {name} {problem}")
+            return 1
+    if not out_path.exists():
+        print(f"FAIL {name} no {out_path.relative_to(ROOT)}")
+        return 1
+
+    checker = check.Checker(stim, check.Observed(out_path.read_text()))
+    passed = checker.run()
+    for line in checker.info:
+        print(f"  {line}")
+    if passed:
+        print(f"PASS {name}")
+        return 0
+    print(f"FAIL {name} ({len(checker.failures)} differences)")
+    for line in checker.failures[:check.SHOWN]:
+        print(f"  {line}")
+    return 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,272 @@
+#!/usr/bin/env python3
+"""Self-tests of the reference model on small cases worked out by hand."""
+
+import math
+import sys
+import unittest
+from pathlib import Path
+
+sys.path.insert(0, str(Path(__file__).resolve().parent))
+import cbd_model  # noqa: E402
+import check  # noqa: E402
+
+NAME = "refmodel_selftest"
+NS = 57.6
+
+
+def settings(**changes):
+    base = dict(energy_low=350, energy_high=650, pileup_reject=True, window=230, delay=14400,
+                policy=cbd_model.POLICY_DISCARD, frame_length=20000, frame_start=1000, t_ref=0,
+                rate_mant=0, rate_shift=0, apply_time=-1, accept=(0xFF,) * 8)
+    base.update(changes)
+    return cbd_model.Settings(**base)
+
+
+def single(time, link, energy=511, pileup=0, sequence=0):
+    return cbd_model.Single(time=time, link=link, energy=energy, crystal=link, pileup=pileup,
+                            cycle=0, seq=sequence)
+
+
+def sort(singles, **changes):
+    stream = sorted(singles, key=lambda each: each.key)
+    return cbd_model.Sorter(stream, cbd_model.SetTimeline([settings(**changes)]), 16, 64)
+
+
+def prompt_pairs(sorter):
+    return sorted((pair.a.link, pair.b.link) for pair in sorter.pairs
+                  if pair.kind == cbd_model.REC_PROMPT)
+
+
+class WindowEdge(unittest.TestCase):
+    def test_exactly_window_apart_pairs(self):
+        a, b = single(1_000_000, 0), single(1_000_230, 4)
+        sorter = sort([a, b])
+        self.assertEqual(prompt_pairs(sorter), [(0, 4)])
+        self.assertEqual((a.outcome, b.outcome), ("paired", "paired"))
+        self.assertEqual(sorter.pairs[0].offset, 230)
+
+    def test_one_unit_further_does_not(self):
+        a, b = single(1_000_000, 0), single(1_000_231, 4)
+        sorter = sort([a, b])
+        self.assertEqual(prompt_pairs(sorter), [])
+        self.assertEqual((a.outcome, b.outcome), ("unpaired", "unpaired"))
+
+    def test_delayed_edges(self):
+        a = single(1_000_000, 0)
+        first = single(1_000_000 + 14400, 4)
+        last = single(1_000_000 + 14400 + 230, 5)
+        beyond = single(1_000_000 + 14400 + 231, 6)
+        sorter = sort([a, first, beyond], policy=cbd_model.POLICY_ALL)
+        delayed = [(pair.a.link, pair.b.link, pair.offset) for pair in sorter.pairs
+                   if pair.kind == cbd_model.REC_DELAYED]
+        self.assertEqual(delayed, [(0, 4, 0)])
+        sorter = sort([single(1_000_000, 0), last])
+        delayed = [(pair.b.link, pair.offset) for pair in sorter.pairs if pair.kind == 2]
+        self.assertEqual(delayed, [(5, 230)])
+
+
+class Triple(unittest.TestCase):
+    # a opens the window, b and c are both candidates with the same energy
+    def triple(self, policy, accept=(0xFF,) * 8):
+        a = single(2_000_000, 0, energy=400)
+        b = single(2_000_050, 3, energy=600, sequence=1)
+        c = single(2_000_100, 5, energy=600, sequence=2)
+        sorter = sort([a, b, c], policy=policy, accept=accept)
+        return sorter, a, b, c
+
+    def test_discard(self):
+        sorter, a, b, c = self.triple(cbd_model.POLICY_DISCARD)
+        # b's own window holds c alone, so b-c is checked even though a's window is discarded
+        self.assertEqual(prompt_pairs(sorter), [(3, 5)])
+        self.assertEqual((a.outcome, b.outcome, c.outcome), ("multiple", "paired", "paired"))
+
+    def test_highest_takes_earlier_on_tie(self):
+        sorter, a, b, c = self.triple(cbd_model.POLICY_HIGHEST)
+        self.assertEqual(prompt_pairs(sorter), [(0, 3), (3, 5)])
+        self.assertTrue(all(pair.multiple == (pair.a is a) for pair in sorter.pairs))
+        self.assertEqual((a.outcome, b.outcome, c.outcome), ("paired",) * 3)
+
+    def test_all(self):
+        sorter = self.triple(cbd_model.POLICY_ALL)[0]
+        self.assertEqual(prompt_pairs(sorter), [(0, 3), (0, 5), (3, 5)])
+
+    def test_geometry(self):
+        # Only modules 3 and 5 are accepted: a is checked against b under highest, rejected
+        accept = tuple(1 << 5 if row == 3 else 0 for row in range(8))
+        sorter, a = self.triple(cbd_model.POLICY_HIGHEST, accept)[:2]
+        self.assertEqual(prompt_pairs(sorter), [(3, 5)])
+        self.assertEqual(a.outcome, "geometry")
+
+    def test_multiples_statistic(self):
+        sorter, a = self.triple(cbd_model.POLICY_DISCARD)[:2]
+        multiples = [entry for entry in sorter.stats if entry[0] == cbd_model.ITEM["multiples"]]
+        self.assertEqual(multiples, [(cbd_model.ITEM["multiples"], 0, a.time)])
+
+
+class Chain(unittest.TestCase):
+    def test_both_pairs_examined(self):
+        a = single(3_000_000, 0)
+        b = single(3_000_000 + round(3 * NS), 4, sequence=1)
+        c = single(3_000_000 + round(6 * NS), 7, sequence=2)
+        sorter = sort([a, b, c])
+        self.assertEqual(prompt_pairs(sorter), [(0, 4), (4, 7)])
+        self.assertEqual((a.outcome, b.outcome, c.outcome), ("paired",) * 3)
+
+
+class FrameStraddle(unittest.TestCase):
+    def test_pair_counts_in_frame_of_earlier_single(self):
+        run_settings = settings()
+        run = cbd_model.Run(number=0, segment=0, start=0, offset=0, frame_start=1000,
+                            base=run_settings, links=8)
+        table = cbd_model.FrameTable(run, cbd_model.SetTimeline([run_settings]))
+        boundary = 21000 * cbd_model.UNITS_PER_TICK
+        a, b = single(boundary - 100, 1), single(boundary + 50, 5)
+        sorter = sort([a, b])
+        prompts = [entry for entry in sorter.stats if entry[0] == cbd_model.ITEM["prompts"]]
+        self.assertEqual({table.index(entry[2]) for entry in prompts}, {0})
+        self.assertEqual((table.index(a.time), table.index(b.time)), (0, 1))
+
+
+class Decay(unittest.TestCase):
+    def direct(self, start, length, t_ref, mant, shift):
+        rate = mant * 2.0 ** -shift
+        x1, x2 = (start - t_ref) * rate, length * rate
+        g = 1.0 if x2 == 0 else x2 * math.log(2) / -math.expm1(-x2 * math.log(2))
+        return 2.0 ** x1 * g
+
+    def test_factor_matches_float64(self):
+        cases = [(10**12, 450_000, 0, 0xBDF1_4DAE, 73), (3 * 10**11, 9 * 10**8, 10**9,
+                                                           0x824F_FF4B, 66),
+                 (5 * 10**10, 450_000_000, 5 * 10**10, 0x824F_FF4B, 66), (100, 20000, 0, 0, 0)]
+        for start, length, t_ref, mant, shift in cases:
+            fraction, power = cbd_model.decay_factor(start, length, t_ref, mant, shift)
+            value = fraction * 2.0 ** power
+            self.assertLess(abs(value / self.direct(start, length, t_ref, mant, shift) - 1), 1e-12)
+
+    def test_error_measure(self):
+        expected = cbd_model.decay_factor(10**12, 450_000, 0, 0xBDF1_4DAE, 73)
+        mant, exponent = ideal_factor(expected)
+        self.assertLess(cbd_model.decay_error(expected, mant, exponent), 2.0 ** -30)
+        self.assertGreater(cbd_model.decay_error(expected, mant + 4096, exponent), 2.0 ** -22)
+
+
+class Extension(unittest.TestCase):
+    def stim(self, words):
+        lines = ["build small", "reg 10 W 528 0", "reg 40 W 540 3000", "reg 60 W 16 1"]
+        lines += [f"word {cycle} {link} {value:016x}" for cycle, link, value in words]
+        lines.append("end 20000")
+        return cbd_model.Stimulus("\n".join(lines), "extension")
+
+    def test_nearest_and_order(self):
+        near = (1 << 40) - 5
+        words = [(200, 0, 2 << 62 | 100 * 128), (300, 0, 2 << 62 | 50 * 128),
+                 (400, 1, 2 << 62 | near), (500, 2, 3 << 62), (600, 3, 1 << 62 | 7)]
+        model = cbd_model.Model(self.stim(words))
+        ingress = model.results[0].ingress
+        self.assertEqual(ingress.bounds[0], [(200, 100 * 128)])
+        self.assertEqual(ingress.bounds[1], [(400, -5)])
+        self.assertEqual(sorted(ingress.malformed), [(0, 300), (2, 500), (3, 600)])
+
+
+def ideal_factor(expected):
+    fraction, power = expected
+    mantissa, exponent = math.frexp(fraction)
+    mant = int(mantissa * 2.0 ** 32)
+    if mant >= 1 << 32:
+        mant >>= 1
+        exponent += 1
+    return mant, power + exponent - 32
+
+
+def ideal_out(stim, model):
+    """The .out a block exactly like the model would write."""
+    lines = []
+    for cycle, link, value in stim.words:
+        state = model.port.get((cycle, link), model.control.port_state(cycle, link))
+        if state is False:
+            lines.append(f"refused {cycle} {link} {value:016x}")
+    captured = {}
+    for access in stim.accesses:
+        response = model.control.responses[access.index] or access.response or "OKAY"
+        if access.kind == "W":
+            lines.append(f"regwrite {access.cycle} {access.address} {response}")
+            continue
+        prediction = model.predict_read(access)
+        data = access.expect or 0
+        if prediction and prediction[0] == "exact":
+            data = prediction[1] & prediction[2]
+        elif prediction and prediction[0] == "range":
+            captured[access.address] = prediction[1]
+            data = prediction[1] & 0xFFFFFFFF
+        elif prediction:
+            data = (captured.get(prediction[1], 0) >> 32) & check.CAPTURE_MASK[prediction[1]]
+        if access.index in stim.masked:
+            mask, value = stim.masked[access.index]
+            data = data & ~mask | value & mask
+        lines.append(f"regread {access.cycle} {access.address} {data} {response}")
+    for record, _, _ in model.pairs():
+        lines.append(f"lm {record:032x}")
+    for frame in model.frames():
+        if not frame.required:
+            continue
+        lines += [f"fr {record:032x}" for record in ideal_frame(stim, frame)]
+    lines += ["dma_stall_ticks 0", "latency_max 0", f"cycles {stim.end}"]
+    return "\n".join(lines) + "\n"
+
+
+def ideal_frame(stim, frame):
+    length = frame.length[0]
+    mant, exponent = ideal_factor(frame.factor(length))
+    records = [cbd_model.REC_HEADER << 124 | int(frame.truncated) << 84 | frame.index << 52
+               | frame.start & cbd_model.TICK_MASK,
+               cbd_model.REC_TIMES << 124 | (exponent & 0xFF) << 72 | mant << 40 | length]
+    for module in range(stim.links):
+        for item in cbd_model.MODULE_ITEMS:
+            raw = frame.counters[(module, item)][0]
+            corrected = raw * mant if item in cbd_model.STAT_ITEMS else 0
+            records.append(cbd_model.REC_MODULE << 124 | module << 119 | item << 114
+                           | corrected << 40 | raw)
+    for item in range(5):
+        records.append(cbd_model.REC_GLOBAL << 124 | item << 114)
+    total = cbd_model.frames_record_count(stim.links)
+    records.append(cbd_model.REC_TRAILER << 124 | frame.index << 92 | total << 76)
+    return records
+
+
+class RoundTrip(unittest.TestCase):
+    def stim(self):
+        # Every word lags local time by 100 ticks, so each link stays in order.
+        lines = ["build small", "host 64 64", "#@ lossless",
+                 "reg 10 W 512 42598750", "reg 30 W 532 20000", "reg 50 W 540 2000",
+                 "reg 70 W 16 1"]
+        words = {}
+        for cycle in range(200, 30000, 64):
+            for link in range(8):
+                words[(cycle + link, link)] = 2 << 62 | (cycle + link - 100) * 128
+        for tick in (2500, 12000, 24000):
+            for link, offset in ((0, 0), (4, 100)):
+                words[(tick + 100, link)] = 511 << 40 | tick * 128 + offset
+        lines += [f"word {cycle} {link} {value:016x}" for (cycle, link), value in
+                  sorted(words.items())]
+        lines += ["reg 30000 W 16 0", "reg 45000 R 2180", "end 50000"]
+        return cbd_model.Stimulus("\n".join(lines), "round_trip")
+
+    def test_ideal_output_passes_and_a_flaw_fails(self):
+        stim = self.stim()
+        model = cbd_model.Model(stim)
+        self.assertEqual(model.errors, [])
+        text = ideal_out(stim, model)
+        checker = check.Checker(stim, check.Observed(text))
+        self.assertTrue(checker.run(), checker.failures)
+        self.assertEqual(len(checker.frame_pairs), 2)
+        flawed = text.replace(next(line for line in text.splitlines() if line.startswith("lm ")),
+                              "lm " + "0" * 32)
+        checker = check.Checker(stim, check.Observed(flawed))
+        self.assertFalse(checker.run())
+
+
+if __name__ == "__main__":
+    result = unittest.main(exit=False, verbosity=1).result
+    passed = result.wasSuccessful() and result.testsRun > 0
+    print(f"{'PASS' if passed else 'FAIL'} {NAME}")
+    sys.exit(0 if passed else 1)
