@@ -349,7 +349,6 @@ module cbd_top
     .i_rst_n            (i_rst_n),
     .i_start            (start),
     .i_stats            (sorter_stats),
-    .i_view             (view),
     .i_frame_ready      (frame_ready),
     .i_frame_desc       (frame_desc),
     .o_rd_en            (stats_rd_en),
@@ -450,6 +449,10 @@ module cbd_top
       && !o_axi_bready;
   endproperty
   a_quiet_in_reset : assert property (p_quiet_in_reset);
+
+  // One frame at a time through the decay corrector
+  a_decay_idle_at_close : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      frame_ready |-> !decay_busy);
 `endif
 
 endmodule
