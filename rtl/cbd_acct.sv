@@ -64,6 +64,9 @@ module cbd_acct
   logic        release_banks;
   logic        reading;
   frame_view_t view;
+  logic        now_in_frame;
+  logic        ticks_open_r;
+  logic        ticks_counted;
 
   cbd_acct_timebase #(
       .LEAD(NOW_LEAD)
@@ -96,6 +99,7 @@ module cbd_acct
       .o_bind_done     (o_bind_done),
       .i_wmark         (i_wmark),
       .o_view          (view),
+      .o_now_in_frame  (now_in_frame),
       .i_close_inserted(i_close_inserted),
       .i_marker_valid  (i_marker_valid),
       .i_marker_kind   (i_marker_kind),
@@ -122,7 +126,7 @@ module cbd_acct
       .i_sorter_loss  (i_sorter_loss),
       .i_dma_stall    (i_dma_stall),
       .i_dma_loss     (i_dma_loss),
-      .i_running      (view.running),
+      .i_running      (ticks_counted),
       .i_now_bank     (view.now_bank),
       .i_flush        (flush),
       .i_flush_bank   (flush_bank),
@@ -138,6 +142,19 @@ module cbd_acct
   );
 
   assign o_view = view;
+
+  // No busy tick counts from the stop cycle on, although the view learns of the stop later
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ticks_open_r <= 1'b0;
+    end else if (i_start) begin
+      ticks_open_r <= 1'b1;
+    end else if (i_stop) begin
+      ticks_open_r <= 1'b0;
+    end
+  end
+
+  assign ticks_counted = now_in_frame && ticks_open_r && !i_stop;
 
 `ifndef SYNTHESIS
   a_read_after_ready :

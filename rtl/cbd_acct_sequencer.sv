@@ -27,6 +27,7 @@ module cbd_acct_sequencer
     input  time_t    i_wmark,
 
     output frame_view_t o_view,
+    output logic        o_now_in_frame,
     input  logic        i_close_inserted,
     input  logic        i_marker_valid,
     input  item_kind_e  i_marker_kind,
@@ -573,6 +574,12 @@ module cbd_acct_sequencer
   always_comb begin
     o_view          = out_view_r;
     o_view.now_bank = now_slot.bank;
+  end
+
+  // Busy ticks count only while the local time lies in an open frame, so none land before
+  // FRAME_START or after the stop time.
+  always_comb begin
+    o_now_in_frame = out_view_r.running && !now_slot.range;
   end
 
   assign o_active      = active_r;

@@ -140,7 +140,7 @@ module cbd_frame_stats
     .i_event_count(event_count),
     .i_direct     ('0),
     .i_flush      (bank_flush),
-    .i_flush_bank (desc_r.index[0]),
+    .i_flush_bank (i_frame_desc.index[0]),
     .o_flush_done (bank_flush_done),
     .i_release    (bank_release),
     .i_rd_en      (bank_rd_en),
