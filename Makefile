@@ -63,22 +63,29 @@ formal:
 # Murphi models, outside CI
 model:
 	@command -v $(RUMUR) >/dev/null || { echo "FAIL $(RUMUR) not found (Debian package rumur)"; exit 1; }
-	@models=$$(ls $(MODEL_DIR)/*.m 2>/dev/null) || { echo "FAIL no models in $(MODEL_DIR)"; exit 1; }; \
-	mkdir -p $(BUILD_DIR)/model; \
-	for model in $$models; do \
-	  name=$(BUILD_DIR)/model/$$(basename $$model .m); \
-	  $(RUMUR) $$model --output $$name.c; \
-	  $(CC) -std=c11 -O2 -mcx16 -o $$name $$name.c -lpthread; \
-	  $$name; \
-	done
+	model/run.sh
 
 mutants:
 	$(PYTHON) dv/mutants/run.py $(MUTANT_ARGS)
 
-# Placeholder until the synthesis scripts land
+# Slow-corner timing after synthesis on ASAP7, run by run (name:top:build), outside CI
+SYNTH_RUNS ?= ingress:cbd_link_ingress:large merge:cbd_merge:large sorter:cbd_sorter:large \
+  acct:cbd_acct:large frame_stats:cbd_frame_stats:large decay:cbd_decay:large dma:cbd_dma:large \
+  ctrl:cbd_ctrl:large top_small:cbd_top:small
+SYNTH_JOBS ?= 4
+
 synth:
-	@echo "FAIL synth is not written yet"
-	@exit 1
+	@test -n "$${FLOW_HOME:-}" || { echo "FAIL FLOW_HOME is not set"; exit 1; }
+	@mkdir -p $(BUILD_DIR)/synth
+	@status=0; \
+	printf '%s\n' $(SYNTH_RUNS) | tr ':' ' ' | \
+	  xargs -P $(SYNTH_JOBS) -L 1 syn/run_synth.sh $(BUILD_DIR)/synth || status=1; \
+	echo "Worst setup slack at the slow corner (ps)"; \
+	for run in $(SYNTH_RUNS); do \
+	  summary=$(BUILD_DIR)/synth/$${run%%:*}/summary.txt; \
+	  if [[ -s $$summary ]]; then cat $$summary; else echo "FAIL $${run%%:*} has no result"; status=1; fi; \
+	done; \
+	exit $$status
 
 clean:
 	rm -rf $(BUILD_DIR)/test $(BUILD_DIR)/elab $(BUILD_DIR)/formal $(BUILD_DIR)/model \

@@ -1,0 +1,60 @@
+# OpenROAD flow configuration for one top at one build size
+
+CBD_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+
+export PLATFORM = asap7
+export DESIGN_NAME ?= cbd_top
+export DESIGN_NICKNAME ?= $(DESIGN_NAME)
+CBD_BUILD ?= large
+
+# Build sizes
+ifeq ($(CBD_BUILD),small)
+  CBD_SIZES = NUM_LINKS 8 WINDOW_DEPTH 16 DELAY_DEPTH 64
+else ifeq ($(CBD_BUILD),large)
+  CBD_SIZES = NUM_LINKS 32 WINDOW_DEPTH 32 DELAY_DEPTH 128
+else
+  $(error CBD_BUILD must be small or large, not '$(CBD_BUILD)')
+endif
+
+# A top without one of these parameters ignores it
+export VERILOG_TOP_PARAMS = $(CBD_SIZES)
+
+# Sources
+CBD_PACKAGES = $(addprefix $(CBD_ROOT)/rtl/,cbd_pkg.sv cbd_merge_pkg.sv cbd_sorter_pkg.sv \
+  cbd_decay_tables.sv)
+CBD_LISTED = $(addprefix $(CBD_ROOT)/,$(filter %.sv,$(shell sed 's|//.*||' \
+  $(CBD_ROOT)/rtl/cbd_common.f)))
+CBD_UNITS = $(sort $(wildcard $(CBD_ROOT)/rtl/cbd_*.sv))
+export VERILOG_FILES = $(CBD_PACKAGES) $(filter-out $(CBD_PACKAGES),$(CBD_LISTED)) \
+  $(filter-out $(CBD_PACKAGES) $(CBD_LISTED),$(CBD_UNITS))
+export SDC_FILE = $(CBD_ROOT)/syn/constraint.sdc
+
+# Front end
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+export VERILOG_DEFINES = -D CBD_ASAP7_MACROS
+
+# Adders go through yosys and abc
+export ADDER_MAP_FILE =
+
+# RAM macros that the wrappers can pick
+CBD_MACROS = fakeram7_64x21 fakeram7_64x25 fakeram7_64x28 fakeram7_64x256 fakeram7_128x64 \
+  fakeram7_256x32 fakeram7_256x34 fakeram7_256x256 fakeram7_2048x39 \
+  fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64
+export ADDITIONAL_LEFS = $(foreach macro,$(CBD_MACROS),$(FLOW_HOME)/platforms/asap7/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(CBD_MACROS),$(FLOW_HOME)/platforms/asap7/lib/NLDM/$(macro).lib)
+export GDS_ALLOW_EMPTY = fake.*
+
+# Corners
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Floorplan and placement
+export CORE_UTILIZATION ?= 40
+export PLACE_DENSITY ?= 0.60
+export MACRO_PLACE_HALO = 2 2
+
+export NUM_CORES ?= $(shell nproc)
+export TMPDIR = /tmp

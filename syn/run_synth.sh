@@ -1,0 +1,36 @@
+#!/usr/bin/env bash
+# Synthesis and slow-corner timing of one top, usage: run_synth.sh WORK_DIR RUN TOP BUILD
+set -euo pipefail
+
+work_root=$1
+run=$2
+top=$3
+build=$4
+
+root=$(cd "$(dirname "$0")/.." && pwd)
+work=$(realpath -m "$work_root/$run")
+reports=$work/reports/asap7/$run/base
+: "${FLOW_HOME:?FLOW_HOME must point at the OpenROAD flow scripts}"
+
+flow=(make -C "$FLOW_HOME" DESIGN_CONFIG="$root/syn/config.mk" WORK_HOME="$work"
+  DESIGN_NAME="$top" DESIGN_NICKNAME="$run" CBD_BUILD="$build")
+
+fail() {
+  echo "FAIL $run: $1, log in $2"
+  exit 1
+}
+
+# Each run starts clean, so an old netlist never stands in for a failed one.
+rm -rf "$work"
+mkdir -p "$work"
+
+"${flow[@]}" synth >"$work/synth.log" 2>&1 || fail "synthesis" "$work/synth.log"
+"${flow[@]}" run RUN_SCRIPT="$root/syn/synth_timing.tcl" RUN_LOG_NAME_STEM=synth_timing \
+  >"$work/timing.log" 2>&1 || fail "timing" "$work/timing.log"
+
+for report in synth_stat.txt synth_timing.rpt synth_summary.txt; do
+  [[ -s $reports/$report ]] || fail "no $report" "$work/timing.log"
+done
+grep -q "slack" "$reports/synth_timing.rpt" || fail "no slack in synth_timing.rpt" "$work/timing.log"
+
+echo "$run $top $build $(cat "$reports/synth_summary.txt")" | tee "$work/summary.txt"

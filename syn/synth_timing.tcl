@@ -1,0 +1,46 @@
+# Slow-corner timing of the synthesized netlist
+
+source $::env(SCRIPTS_DIR)/load.tcl
+load_design 1_synth.odb 1_synth.sdc
+
+# Reset is a data input to thousands of flops and is buffered only at placement, so until then
+# we leave it out of timing and check it after layout.
+set_false_path -from [get_ports i_rst_n]
+
+set report_file $::env(REPORTS_DIR)/synth_timing.rpt
+set summary_file $::env(REPORTS_DIR)/synth_summary.txt
+
+# Worst paths to distinct endpoints
+report_checks -corner WC -path_delay max -group_path_count 20 -endpoint_path_count 1 \
+  -fields {fanout cap slew} -digits 1 > $report_file
+
+# Cells and area
+set block [ord::get_db_block]
+set microns_per_dbu [expr {1.0 / [$block getDbUnitsPerMicron]}]
+set cells 0
+set macros 0
+set area 0.0
+foreach inst [$block getInsts] {
+  set master [$inst getMaster]
+  incr cells
+  if { [$master isBlock] } {
+    incr macros
+  }
+  set area [expr {$area + [$master getWidth] * [$master getHeight] * $microns_per_dbu * $microns_per_dbu}]
+}
+
+# Worst setup path
+set path_ends [find_timing_paths -corner WC -path_delay max -group_path_count 1]
+if { [llength $path_ends] == 0 } {
+  error "no constrained path found"
+}
+set worst [lindex $path_ends 0]
+set slack [get_property $worst slack]
+set startpoint [get_full_name [get_property $worst startpoint]]
+set endpoint [get_full_name [get_property $worst endpoint]]
+set failing [sta::endpoint_violation_count max]
+
+set summary [open $summary_file w]
+puts $summary [format "cells %d macros %d area_um2 %.1f wns_ps %.1f failing_endpoints %d start %s end %s" \
+  $cells $macros $area $slack $failing $startpoint $endpoint]
+close $summary
