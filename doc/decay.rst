@@ -10,8 +10,10 @@ ticks, and the rate R in half-lives per tick,
     g(x) = x ln2 / (1 - 2^-x),    g(0) = 1.
 
 The first term brings the frame start back to ``T_REF``, and g turns the counts collected over the
-frame into the rate at its start. The difference B(k) - ``T_REF`` is signed, so a frame that starts
-before ``T_REF`` gets a negative x1 and F below 1. For a truncated frame, L(k) is the actual length.
+frame into the rate at its start. The difference B(k) - ``T_REF`` is taken modulo 2^49 and read as a
+signed number, like every time compare in the block, so ``T_REF`` may lie up to 2^48 ticks (7.2 days)
+on either side of the frame start, and the time base may wrap in between. A frame that starts before
+``T_REF`` gets a negative x1 and F below 1. For a truncated frame, L(k) is the actual length.
 
 F leaves the unit as a normalized 32-bit mantissa and an exponent, F = ``mant`` x 2^``exp``. A
 corrected count is the exact 72-bit product count x ``mant``, and its value is that product times
@@ -280,8 +282,9 @@ The bound holds when:
 * F lies between 2^-97 and 2^159, so that the exponent does not saturate.
 
 Every frame from 0 to 32 half-lives after ``T_REF``, with a length of 1 ms to 32 half-lives and a
-half-life from 75 s to 78 h, meets all three. Note that the 49-bit time base spans 347 h, so with a
-78 h half-life a frame can start at most 4.45 half-lives from ``T_REF``. The frame length cap of
+half-life from 75 s to 78 h, meets all three, provided the frame starts within 2^48 ticks (174 h) of
+``T_REF``. With a 78 h half-life that is 2.2 half-lives, so the 0 to 32 half-life range is met for
+half-lives up to 5.4 h only. The frame length cap of
 2^40 - 2^23 ticks is 32.6 half-lives at 75 s.
 
 Outside that range the result is defined but not accurate:

@@ -45,7 +45,7 @@ First review
      - serious
      - Frame length, ``T_REF`` and R are bound to each frame in its descriptor when its boundary is computed.
        A truncated frame's descriptor carries its actual end.
-     - ``apply_frame``, ``decay``, ``decay`` unit test
+     - ``apply_frame``, ``decay_frames``, ``decay`` unit test
    * - 5
      - Ring full was judged against the write pointer, so records buffered or in flight could overwrite unread
        slots.

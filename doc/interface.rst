@@ -438,7 +438,9 @@ Pair record
    * - [123:120]
      - zero
    * - [119]
-     - multiple: the pair came from a window with two or more candidates
+     - multiple: the pair came from a window with two or more candidates. Under ``all`` a record is
+       formed as its candidate arrives, so the bit is set when an earlier candidate of the same window
+       was already there, and the window's first pair has it clear
    * - [118:109]
      - energy of b
    * - [108:99]

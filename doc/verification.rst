@@ -238,7 +238,7 @@ Every scenario runs on the small build unless marked large.
      - ``DELAY`` lowered, so delayed windows that would open before earlier ones are skipped
    * - ``apply_stop_armed``
      - A stop after the apply marker, a stop while armed, and a start with the cancelled set
-   * - ``decay``
+   * - ``decay_frames``
      - Three runs at 7.3 and 31.6 half-lives of a 75 s source and 2.5 half-lives of a 110 min source
    * - ``throughput_ref_discard``, ``_all``, ``_highest`` (large)
      - The reference scan of the architecture with a memory stalling 10% of cycles, lossless, latency

@@ -42,7 +42,7 @@ module cbd_decay
   localparam int G_REST_WORDS = FRACTION_W / WORD_W;
   localparam int COUNT_WORDS = COUNT_W / WORD_W;
   localparam int G_WORDS = (G_NODE_W + WORD_W - 1) / WORD_W;
-  localparam int OFFSET_W = TICK_W;
+  localparam int OFFSET_W = TICK_W - 1;
   localparam int ALIGN_W = RATE_SHIFT_W;
   localparam int TABLE_W = G_NODE_W;
 
@@ -187,7 +187,8 @@ module cbd_decay
 
   // Start offset as a one's complement magnitude. For a frame before T_REF this is one tick short,
   // which moves x1 by R, far below its last fraction bit.
-  assign offset_negative = mult_result[ACC_W-1];
+  // B(k) - T_REF is a modular 49-bit difference, like every time compare in the block
+  assign offset_negative = mult_result[TICK_W-1];
   assign offset_magnitude = mult_result[OFFSET_W-1:0] ^ {OFFSET_W{offset_negative}};
 
   // Aligned x window and its overflow

@@ -52,7 +52,10 @@ def g(x):
 
 def expected_factor(start, t_ref, length, mant, shift):
     rate = np.float64(mant) * np.float64(2.0) ** -shift
-    x1 = np.float64(start - t_ref) * rate
+    offset = (start - t_ref) % 2**TICK_W
+    if offset >= 2**(TICK_W - 1):
+        offset -= 2**TICK_W
+    x1 = np.float64(offset) * rate
     x2 = np.float64(length) * rate
     if x2 >= X2_LIMIT:
         x2 = X2_CLAMPED
@@ -106,18 +109,16 @@ class Writer:
 def isotope_frames(writer, rng, half_life_s, drop=0, randoms=32):
     mant, shift = rate_fields(half_life_s, drop)
     ticks_per_half_life = 2.0**shift / mant
-    reach = int(min(32 * ticks_per_half_life, 2**TICK_W - 2))
+    reach = int(min(32 * ticks_per_half_life, 2**(TICK_W - 1) - 2))
     longest = int(min(32 * ticks_per_half_life, FRAME_LEN_MAX))
 
     def length():
         return int(np.exp(rng.uniform(np.log(ONE_MS), np.log(longest))))
 
     def place(offset):
-        """Pick T_REF so that T_REF + offset and T_REF both fit the time base."""
-        low = max(0, -offset)
-        high = 2**TICK_W - 1 - max(0, offset)
-        t_ref = int(rng.integers(low, high + 1))
-        return t_ref + offset, t_ref
+        """Pick T_REF anywhere; the frame start wraps with the time base."""
+        t_ref = int(rng.integers(0, 2**TICK_W))
+        return (t_ref + offset) % 2**TICK_W, t_ref
 
     offsets = list(range(0, 17))
     offsets += [int(rng.integers(0, 10 * ONE_MS)) for _ in range(6)]
@@ -133,7 +134,7 @@ def isotope_frames(writer, rng, half_life_s, drop=0, randoms=32):
     offsets += [-((whole << shift) // mant) - delta for whole in (1, 2, 5) for delta in (0, 1)]
 
     for offset in offsets:
-        if abs(offset) >= 2**TICK_W - 1:
+        if abs(offset) >= 2**(TICK_W - 1) - 1:
             continue
         start, t_ref = place(offset)
         writer.frame(start, t_ref, length(), mant, shift)

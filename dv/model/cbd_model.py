@@ -1266,8 +1266,11 @@ class Sorter:
         else:
             checked = []
         item = ITEM["prompts"] if kind == REC_PROMPT else ITEM["delayeds"]
-        for other in checked:
+        for number, other in enumerate(checked):
             accepted = settings.accepts(opener.link, other.link)
+            # Under all, a record leaves as its candidate arrives, so it can only tell whether an
+            # earlier candidate was already there.
+            marked = number > 0 if settings.policy == POLICY_ALL else multiple
             if kind == REC_PROMPT:
                 mark = "paired" if accepted else "geometry"
                 self.flags[id(opener)].add(mark)
@@ -1275,7 +1278,7 @@ class Sorter:
             if not accepted:
                 continue
             offset = other.time - opener.time - delay
-            self.pairs.append(Pair(kind, opener, other, multiple, offset))
+            self.pairs.append(Pair(kind, opener, other, marked, offset))
             self.stats.append((item, opener.link, opener.time))
             if other.link != opener.link:
                 self.stats.append((item, other.link, opener.time))
