@@ -814,9 +814,13 @@ The armed set takes effect at ``APPLY_TIME``, by the timestamps of the singles, 
      - singles at or after ``APPLY_TIME``
    * - ``WINDOW``, ``DELAY``
      - windows opened by singles at or after ``APPLY_TIME``
-   * - ``POLICY``, ``ACCEPT``
-     - windows that end at or after ``APPLY_TIME`` (a window ends at its opener's time plus its
-       ``WINDOW``, a delayed window at its opener's time plus ``DELAY`` plus ``WINDOW``)
+   * - ``POLICY``
+     - windows opened at or after ``APPLY_TIME`` (a prompt window opens at its opener's time, a delayed
+       window at its opener's time plus ``DELAY``)
+   * - ``ACCEPT``
+     - pairs formed at or after ``APPLY_TIME``. Under ``all`` a pair is formed at its later single's
+       time, under ``discard`` and ``highest`` at the end of its window (the opener's time plus
+       ``WINDOW``, plus ``DELAY`` for a delayed window)
    * - frame length, ``T_REF``, R
      - frames that start at or after ``APPLY_TIME``
    * - ``FRAME_START``

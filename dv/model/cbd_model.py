@@ -1217,7 +1217,7 @@ class Sorter:
             end = opener.time + window
             heapq.heappush(open_ends, end)
             last = bisect.bisect_right(self.times, end, lo=index + 1)
-            self._resolve(opener, self.qualified[index + 1:last], self.sets.at(end), REC_PROMPT, 0)
+            self._resolve(opener, self.qualified[index + 1:last], opener.time, end, REC_PROMPT, 0)
 
     def _delayed(self, window_depth, delay_depth):
         line = []
@@ -1245,9 +1245,12 @@ class Sorter:
             heapq.heappush(open_ends, end)
             first = bisect.bisect_left(self.times, opens)
             last = bisect.bisect_right(self.times, end)
-            self._resolve(opener, self.qualified[first:last], self.sets.at(end), REC_DELAYED, delay)
+            self._resolve(opener, self.qualified[first:last], opens, end, REC_DELAYED, delay)
 
-    def _resolve(self, opener, candidates, settings, kind, delay):
+    def _resolve(self, opener, candidates, opens, end, kind, delay):
+        # A window keeps the policy in force when it opened. A pair is checked against the table in
+        # force when it is formed: as its candidate arrives under all, at the window's end otherwise.
+        settings = self.sets.at(opens)
         count = len(candidates)
         if count == 0:
             return
@@ -1267,7 +1270,8 @@ class Sorter:
             checked = []
         item = ITEM["prompts"] if kind == REC_PROMPT else ITEM["delayeds"]
         for number, other in enumerate(checked):
-            accepted = settings.accepts(opener.link, other.link)
+            formed = other.time if settings.policy == POLICY_ALL else end
+            accepted = self.sets.at(formed).accepts(opener.link, other.link)
             # Under all, a record leaves as its candidate arrives, so it can only tell whether an
             # earlier candidate was already there.
             marked = number > 0 if settings.policy == POLICY_ALL else multiple

@@ -1,0 +1,452 @@
+// Sliding window buffer and its close pipeline, used for the prompt and the delayed windows.
+// Every entry is a single whose window is open. A joining single is tested against all entries
+// at once on the narrow stream clock, and entries close in order once a watermark has passed
+// them. A close takes three stages and the last one reads the entry's own outcome flags, which
+// every earlier close has written by then, before it frees the slot.
+module cbd_sorter_window
+  import cbd_pkg::*;
+  import cbd_sorter_pkg::*;
+#(
+    parameter int DEPTH = 32,
+    parameter int NUM_LINKS = 32,
+    parameter bit PROMPT = 1'b1
+) (
+    input  logic                                i_clk,
+    input  logic                                i_rst_n,
+    input  logic                                i_start,
+    input  logic [NUM_LINKS-1:0][NUM_LINKS-1:0] i_accept,
+
+    // Open a window at the tail
+    input  logic                                i_open,
+    input  member_t                             i_open_member,
+    input  clock_t                              i_open_start,
+    input  era_t                                i_open_era,
+    input  logic [WINDOW_W-1:0]                 i_open_window,
+    input  policy_e                             i_open_policy,
+    input  logic                                i_open_due,
+
+    // A qualified single tries every open window
+    input  logic                                i_join,
+    input  hit_t                                i_join_hit,
+    input  clock_t                              i_join_clock,
+    input  era_t                                i_join_era,
+    input  logic [NUM_LINKS-1:0]                i_join_accept,
+
+    // Watermark of the item leaving the window stage
+    input  logic                                i_latch,
+    input  clock_t                              i_latch_clock,
+    input  era_t                                i_latch_era,
+
+    // No room for the records of another close
+    input  logic                                i_hold,
+
+    // Occupancy
+    output logic                                o_full,
+    output logic                                o_closing,
+    output logic                                o_saturated,
+
+    // Pairs formed by this cycle's join
+    output logic [DEPTH-1:0]                    o_pairs,
+    output logic [DEPTH-1:0]                    o_pairs_multiple,
+    output logic [DEPTH-1:0]                    o_pairs_other,
+    output logic [NUM_SLOTS-1:0][DEPTH-1:0]     o_slot_is,
+
+    // Entries, read a few cycles later for records of those pairs
+    output member_t                             o_members [DEPTH],
+    output clock_t                              o_starts [DEPTH],
+    output logic [DEPTH-1:0]                    o_live,
+
+    // Close results
+    output stream_event_t                       o_outcome,
+    output logic                                o_rec_valid,
+    output pair_record_t                        o_rec,
+    output fslot_t                              o_rec_slot,
+    output stat_event_t                         o_stat_flush,
+    output stat_event_t                         o_stat_partner,
+    output stat_event_t                         o_stat_multiple
+);
+
+  localparam int INDEX_W = $clog2(DEPTH);
+  localparam int PTR_W = INDEX_W + 1;
+  localparam int MODULE_W = (NUM_LINKS > 1) ? $clog2(NUM_LINKS) : 1;
+  localparam logic [STAT_COUNT_W-1:0] PAIR_COUNT_MAX = '1;
+  localparam logic [1:0] SEEN_NONE = 2'd0;
+  localparam logic [1:0] SEEN_ONE = 2'd1;
+  localparam logic [1:0] SEEN_MANY = 2'd2;
+
+  typedef logic [INDEX_W-1:0] index_t;
+
+  // Entries
+  logic [DEPTH-1:0]                         live_r;
+  logic [DEPTH-1:0]                         due_r;
+  member_t                                  member_r [DEPTH];
+  clock_t                                   start_r [DEPTH];
+  era_t                                     era_r [DEPTH];
+  logic [WINDOW_W-1:0]                      window_r [DEPTH];
+  policy_e                                  policy_r [DEPTH];
+  logic [1:0]                               seen_r [DEPTH];
+  partner_t                                 best_r [DEPTH];
+  index_t                                   best_index_r [DEPTH];
+  logic [DEPTH-1:0]                         best_entry_r;
+  logic [STAT_COUNT_W-1:0]                  pair_count_r [DEPTH];
+  logic [DEPTH-1:0]                         mask_r [DEPTH];
+  logic [DEPTH-1:0]                         paired_r;
+  logic [DEPTH-1:0]                         geometry_r;
+  logic [DEPTH-1:0]                         multiple_r;
+
+  logic [PTR_W-1:0]                         alloc_ptr_r;
+  logic [PTR_W-1:0]                         issue_ptr_r;
+  logic [PTR_W-1:0]                         free_ptr_r;
+  index_t                                   tail;
+  logic [DEPTH-1:0]                         tail_onehot;
+
+  // Join
+  logic [DEPTH-1:0]                         candidate;
+  logic [DEPTH-1:0]                         pair;
+  logic [DEPTH-1:0]                         all_pairs_policy;
+  logic                                     new_candidate;
+  logic                                     new_pair;
+  partner_t                                 joiner [DEPTH];
+  partner_t                                 new_joiner;
+  member_t                                  present [DEPTH];
+
+  // Close pipeline
+  logic [PTR_W-1:0]                         unissued;
+  index_t                                   issue_index;
+  logic                                     head_due;
+  logic                                     issue;
+  logic                                     k1_valid_r;
+  index_t                                   k1_index_r;
+  member_t                                  k1_member;
+  partner_t                                 k1_best;
+  logic [1:0]                               k1_seen;
+  policy_e                                  k1_policy;
+  logic                                     k1_examined;
+  logic [MODULE_W-1:0]                      k1_low;
+  logic [MODULE_W-1:0]                      k1_high;
+  logic                                     k2_valid_r;
+  index_t                                   k2_index_r;
+  member_t                                  k2_member_r;
+  partner_t                                 k2_best_r;
+  index_t                                   k2_best_index_r;
+  logic                                     k2_best_entry_r;
+  logic [STAT_COUNT_W-1:0]                  k2_pair_count_r;
+  logic                                     k2_multiple_r;
+  logic                                     k2_examined_r;
+  logic                                     k2_accepted_r;
+  logic [STAT_COUNT_W-1:0]                  k2_flush_count;
+  counter_e                                 outcome;
+  stat_kind_e                               pair_kind;
+  logic                                     k2_flush;
+
+  // Spill of a full pair counter
+  logic [DEPTH-1:0]                         saturated;
+  index_t                                   spill_index;
+  logic                                     spill;
+
+  assign tail = alloc_ptr_r[INDEX_W-1:0];
+
+  always_comb begin
+    tail_onehot       = '0;
+    tail_onehot[tail] = 1'b1;
+  end
+
+  // Candidate tests, all entries in parallel
+  always_comb begin
+    for (int entry = 0; entry < DEPTH; entry++) begin
+      candidate[entry]        = live_r[entry] && !due_r[entry] && (era_r[entry] == i_join_era) &&
+                                within_window(i_join_clock, start_r[entry], window_r[entry]);
+      all_pairs_policy[entry] = policy_r[entry] == POLICY_ALL;
+      pair[entry]             = candidate[entry] && all_pairs_policy[entry] &&
+                                i_join_accept[member_r[entry].hit.module_id[MODULE_W-1:0]];
+    end
+  end
+
+  // A delayed window moving in this cycle can take the joining single at once
+  assign new_candidate = !PROMPT && i_open && !i_open_due && (i_open_era == i_join_era) &&
+                         within_window(i_join_clock, i_open_start, i_open_window);
+  assign new_pair      = new_candidate && (i_open_policy == POLICY_ALL) &&
+                         i_join_accept[i_open_member.hit.module_id[MODULE_W-1:0]];
+
+  // The joining single as partner of each window, with its offset into that window
+  always_comb begin
+    for (int entry = 0; entry < DEPTH; entry++) begin
+      joiner[entry] = '{hit: i_join_hit, offset: window_offset(i_join_clock, start_r[entry])};
+    end
+    new_joiner = '{hit: i_join_hit, offset: window_offset(i_join_clock, i_open_start)};
+  end
+
+  always_comb begin
+    for (int entry = 0; entry < DEPTH; entry++) begin
+      present[entry] = (i_open && index_t'(entry) == tail) ? i_open_member : member_r[entry];
+    end
+  end
+
+  always_comb begin
+    o_pairs          = '0;
+    o_pairs_multiple = '0;
+    if (i_join) begin
+      o_pairs          = pair | (new_pair ? tail_onehot : '0);
+      for (int entry = 0; entry < DEPTH; entry++) begin
+        o_pairs_multiple[entry] = pair[entry] && (seen_r[entry] != SEEN_NONE);
+      end
+    end
+    for (int entry = 0; entry < DEPTH; entry++) begin
+      o_pairs_other[entry] = present[entry].hit.module_id != i_join_hit.module_id;
+      for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+        o_slot_is[slot][entry] = present[entry].slot == fslot_t'(slot);
+      end
+    end
+  end
+
+  // Entry contents
+  always_ff @(posedge i_clk) begin
+    for (int entry = 0; entry < DEPTH; entry++) begin
+      if (i_open && index_t'(entry) == tail) begin
+        member_r[entry]     <= i_open_member;
+        start_r[entry]      <= i_open_start;
+        era_r[entry]        <= i_open_era;
+        window_r[entry]     <= i_open_window;
+        policy_r[entry]     <= i_open_policy;
+        seen_r[entry]       <= (i_join && new_candidate) ? SEEN_ONE : SEEN_NONE;
+        best_r[entry]       <= new_joiner;
+        best_index_r[entry] <= tail;
+        best_entry_r[entry] <= 1'b0;
+        pair_count_r[entry] <= (i_join && new_pair) ? STAT_COUNT_W'(1) : '0;
+        mask_r[entry]       <= '0;
+        paired_r[entry]     <= PROMPT && i_join && (|pair);
+        geometry_r[entry]   <= PROMPT && i_join && (|(candidate & all_pairs_policy));
+        multiple_r[entry]   <= 1'b0;
+      end else begin
+        if (i_join && candidate[entry]) begin
+          seen_r[entry] <= (seen_r[entry] == SEEN_NONE) ? SEEN_ONE : SEEN_MANY;
+          if (seen_r[entry] == SEEN_NONE || i_join_hit.energy > best_r[entry].hit.energy) begin
+            best_r[entry]        <= joiner[entry];
+            best_index_r[entry]  <= tail;
+            best_entry_r[entry]  <= PROMPT && i_open;
+          end
+          if (PROMPT && i_open) begin
+            mask_r[entry][tail] <= 1'b1;
+          end
+          if (PROMPT && all_pairs_policy[entry]) begin
+            geometry_r[entry] <= 1'b1;
+          end
+          if (PROMPT && pair[entry]) begin
+            paired_r[entry] <= 1'b1;
+          end
+        end
+
+        if (spill && index_t'(entry) == spill_index) begin
+          pair_count_r[entry] <= '0;
+        end else if (i_join && pair[entry]) begin
+          pair_count_r[entry] <= pair_count_r[entry] + 1'b1;
+        end
+
+        // Flags from the close in its last stage
+        if (PROMPT && k2_valid_r) begin
+          if (k2_multiple_r && mask_r[k2_index_r][entry]) begin
+            multiple_r[entry] <= 1'b1;
+          end
+          if (k2_examined_r && k2_best_entry_r && k2_best_index_r == index_t'(entry)) begin
+            geometry_r[entry] <= 1'b1;
+            if (k2_accepted_r) begin
+              paired_r[entry] <= 1'b1;
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // Entry state and pointers
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_start) begin
+      live_r      <= '0;
+      due_r       <= '0;
+      alloc_ptr_r <= '0;
+      issue_ptr_r <= '0;
+      free_ptr_r  <= '0;
+    end else begin
+      for (int entry = 0; entry < DEPTH; entry++) begin
+        if (i_open && index_t'(entry) == tail) begin
+          live_r[entry] <= 1'b1;
+          due_r[entry]  <= i_open_due;
+        end else begin
+          if (k2_valid_r && index_t'(entry) == k2_index_r) begin
+            live_r[entry] <= 1'b0;
+          end
+          if (i_latch && live_r[entry] && past_window(i_latch_clock, i_latch_era, start_r[entry],
+                                                      era_r[entry], window_r[entry])) begin
+            due_r[entry] <= 1'b1;
+          end
+        end
+      end
+      if (i_open) begin
+        alloc_ptr_r <= alloc_ptr_r + 1'b1;
+      end
+      if (issue) begin
+        issue_ptr_r <= issue_ptr_r + 1'b1;
+      end
+      if (k2_valid_r) begin
+        free_ptr_r <= free_ptr_r + 1'b1;
+      end
+    end
+  end
+
+  assign unissued    = alloc_ptr_r - issue_ptr_r;
+  assign issue_index = issue_ptr_r[INDEX_W-1:0];
+  assign head_due    = (unissued != '0) && due_r[issue_index];
+  assign issue       = head_due && !i_hold;
+
+  // Close stage 1, partner and table lookup
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_start) begin
+      k1_valid_r <= 1'b0;
+      k2_valid_r <= 1'b0;
+    end else begin
+      k1_valid_r <= issue;
+      k2_valid_r <= k1_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    k1_index_r <= issue_index;
+  end
+
+  assign k1_member   = member_r[k1_index_r];
+  assign k1_best     = best_r[k1_index_r];
+  assign k1_seen     = seen_r[k1_index_r];
+  assign k1_policy   = policy_r[k1_index_r];
+  assign k1_examined = (k1_policy != POLICY_ALL) &&
+                       ((k1_seen == SEEN_ONE) ||
+                        (k1_seen == SEEN_MANY && k1_policy == POLICY_HIGHEST));
+
+  always_comb begin
+    if (k1_member.hit.module_id < k1_best.hit.module_id) begin
+      k1_low  = MODULE_W'(k1_member.hit.module_id);
+      k1_high = MODULE_W'(k1_best.hit.module_id);
+    end else begin
+      k1_low  = MODULE_W'(k1_best.hit.module_id);
+      k1_high = MODULE_W'(k1_member.hit.module_id);
+    end
+  end
+
+  // Close stage 2, flags, outcome, record and counts
+  always_ff @(posedge i_clk) begin
+    k2_index_r      <= k1_index_r;
+    k2_member_r     <= k1_member;
+    k2_best_r       <= k1_best;
+    k2_best_index_r <= best_index_r[k1_index_r];
+    k2_best_entry_r <= best_entry_r[k1_index_r];
+    k2_pair_count_r <= pair_count_r[k1_index_r];
+    k2_multiple_r   <= k1_seen == SEEN_MANY;
+    k2_examined_r   <= k1_examined;
+    k2_accepted_r   <= k1_examined && i_accept[k1_low][k1_high];
+  end
+
+  // Outcome from the flags earlier closes have set
+  always_comb begin
+    if (paired_r[k2_index_r] || k2_accepted_r) begin
+      outcome = CNT_PAIRED;
+    end else if (geometry_r[k2_index_r] || k2_examined_r) begin
+      outcome = CNT_GEOMETRY;
+    end else if (multiple_r[k2_index_r] || k2_multiple_r) begin
+      outcome = CNT_MULTIPLE;
+    end else begin
+      outcome = CNT_UNPAIRED;
+    end
+    o_outcome = '0;
+    if (PROMPT && k2_valid_r) begin
+      o_outcome = make_event(outcome, k2_member_r.hit.module_id, k2_member_r.slot);
+    end
+  end
+
+  always_comb begin
+    o_rec           = '0;
+    o_rec.kind      = PROMPT ? REC_PROMPT : REC_DELAYED;
+    o_rec.multiple  = k2_multiple_r;
+    o_rec.energy_b  = k2_best_r.hit.energy;
+    o_rec.energy_a  = k2_member_r.hit.energy;
+    o_rec.module_b  = k2_best_r.hit.module_id;
+    o_rec.module_a  = k2_member_r.hit.module_id;
+    o_rec.crystal_b = k2_best_r.hit.crystal;
+    o_rec.crystal_a = k2_member_r.hit.crystal;
+    o_rec.offset    = k2_best_r.offset;
+    o_rec.time_a    = k2_member_r.timestamp;
+  end
+
+  assign o_rec_valid = k2_valid_r && k2_accepted_r;
+  assign o_rec_slot  = k2_member_r.slot;
+
+  // Pair and multiple window counts
+  assign k2_flush_count = k2_pair_count_r + STAT_COUNT_W'(k2_accepted_r);
+  assign k2_flush       = k2_valid_r && (k2_flush_count != '0);
+
+  always_comb begin
+    for (int entry = 0; entry < DEPTH; entry++) begin
+      saturated[entry] = live_r[entry] && !due_r[entry] && (pair_count_r[entry] == PAIR_COUNT_MAX);
+    end
+    spill_index = '0;
+    for (int entry = DEPTH - 1; entry >= 0; entry--) begin
+      if (saturated[entry]) begin
+        spill_index = index_t'(entry);
+      end
+    end
+  end
+
+  assign spill       = (|saturated) && !k2_flush;
+  assign o_saturated = |saturated;
+
+  assign pair_kind = PROMPT ? STAT_PROMPTS : STAT_DELAYEDS;
+
+  always_comb begin
+    if (k2_flush) begin
+      o_stat_flush = make_stat(1'b1, pair_kind, k2_member_r.hit.module_id, k2_member_r.slot,
+                               k2_flush_count);
+    end else begin
+      o_stat_flush = make_stat(spill, pair_kind, member_r[spill_index].hit.module_id,
+                               member_r[spill_index].slot, pair_count_r[spill_index]);
+    end
+    o_stat_partner = make_stat(k2_valid_r && k2_accepted_r &&
+                               (k2_best_r.hit.module_id != k2_member_r.hit.module_id),
+                               pair_kind, k2_best_r.hit.module_id, k2_member_r.slot,
+                               STAT_COUNT_W'(1));
+    o_stat_multiple = make_stat(PROMPT && k2_valid_r && k2_multiple_r, STAT_MULTIPLES,
+                                k2_member_r.hit.module_id, k2_member_r.slot, STAT_COUNT_W'(1));
+  end
+
+  assign o_full    = (alloc_ptr_r - free_ptr_r) == PTR_W'(DEPTH);
+  assign o_closing = k1_valid_r || k2_valid_r || head_due;
+  assign o_members = member_r;
+  assign o_starts  = start_r;
+  assign o_live    = live_r;
+
+`ifndef SYNTHESIS
+  a_depth_power_of_two :
+  assert property (@(posedge i_clk) (DEPTH & (DEPTH - 1)) == 0);
+
+  a_open_has_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_start) i_open |-> !o_full);
+
+  a_tail_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_start) i_open |-> !live_r[tail]);
+
+  a_issue_live :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_start)
+      head_due |-> live_r[issue_index]);
+
+  a_close_live :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_start)
+      k2_valid_r |-> live_r[k2_index_r]);
+
+  // A closing entry takes no candidates, so its contents stay put through the pipeline
+  a_no_join_while_closing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_start)
+      k1_valid_r |-> !candidate[k1_index_r]);
+
+  a_no_count_overflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_start)
+      i_join |-> !(|(pair & saturated)));
+`endif
+
+endmodule
