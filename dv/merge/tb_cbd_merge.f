@@ -1,0 +1,8 @@
+-f rtl/cbd_common.f
+rtl/cbd_frame_slot.sv
+rtl/cbd_merge_pkg.sv
+rtl/cbd_merge_leaf.sv
+rtl/cbd_merge_node.sv
+rtl/cbd_merge_root.sv
+rtl/cbd_merge.sv
+dv/merge/tb_cbd_merge.sv
