@@ -192,8 +192,9 @@ Silence
 A link is declared silent when no accepted word has arrived for ``SILENT_TIMEOUT`` cycles and its FIFO is
 empty. Words rejected as malformed or out of order do not restart the timer. A disabled link, and every link
 once acquisition stops, is declared silent as soon as its FIFO is empty. The next accepted word revives the
-link. While a link is silent its leaf in the merge offers local time minus ``LATENESS`` as its bound. A
-single that a revived link sends earlier than what the merge has already released is counted ``late``.
+link. While a link is silent its leaf in the merge offers local time minus ``LATENESS`` minus 8 ticks as
+its bound. The 8 ticks cover the cycles between taking a reviving word and checking its order. A single
+that a revived link sends earlier than what the merge has already released is counted ``late``.
 
 Merge order and the watermark
 -----------------------------
@@ -204,8 +205,9 @@ is released once W has passed it. A single whose key is below the W that the mer
 counted under outcome ``late`` in the frame of its own time and never released, so late singles are never
 reordered into the stream.
 
-A silent link offers local time minus ``LATENESS``, and at a stop every link offers the stop time plus the
-close delay once its FIFO is empty, so W always stays finite and the last frame always closes.
+A silent link offers local time minus ``LATENESS`` minus 8 ticks, and at a stop every link offers the stop
+time plus the close delay once its FIFO is empty, so W always stays finite and the last frame always
+closes.
 
 A single that is 2^31 units (about 37 ms) or more ahead of W waits in its leaf until W comes within that
 distance. Its link then holds back the rest of its words, and its FIFO can overflow.
