@@ -1,0 +1,293 @@
+// Stimulus file reader for the top-level testbench
+// verilator lint_off UNUSEDSIGNAL
+// verilator lint_off DECLFILENAME
+package cbd_stimulus_pkg;
+
+  localparam int LINKS_MAX = 32;
+  localparam int MESSAGES_MAX = 20;
+  localparam logic [1:0] RESP_OKAY = 2'b00;
+  localparam logic [1:0] RESP_SLVERR = 2'b10;
+
+  typedef struct {
+    longint      cycle;
+    bit          write;
+    logic [15:0] addr;
+    logic [31:0] data;
+    logic [3:0]  strb;
+    bit          check;
+    logic [1:0]  resp;
+  } reg_access_t;
+
+  // A run can hold millions of word lines, so tokens stay as positions in the line and numbers
+  // are read in place.
+  class cbd_stimulus;
+    localparam int TOKENS_MAX = 8;
+
+    // Contents
+    string       build_name = "";
+    longint      frame_len_min = -1;
+    bit          mem_given = 1'b0;
+    int unsigned mem_stall = 0;
+    int unsigned mem_seed = 0;
+    longint      mem_errors[$];
+    int unsigned host_period = 0;
+    int unsigned host_max = 0;
+    reg_access_t reg_accesses[$];
+    longint      sync_cycles[$];
+    longint      reset_start[$];
+    longint      reset_length[$];
+    longint      end_cycle = -1;
+    longint      word_cycle[LINKS_MAX][$];
+    logic [63:0] word_data[LINKS_MAX][$];
+    longint      words_total = 0;
+    int unsigned errors = 0;
+
+    // Limits of the testbench that reads it
+    int          num_links;
+    int          addr_w;
+
+    // Current line
+    string       line;
+    int          token_count;
+    int          token_start[TOKENS_MAX];
+    int          token_end[TOKENS_MAX];
+
+    function new(int links, int address_width);
+      num_links = links;
+      addr_w = address_width;
+    endfunction
+
+    function void split();
+      int         start = -1;
+      logic [7:0] character;
+      token_count = 0;
+      for (int index = 0; index <= line.len(); index++) begin
+        character = (index < line.len()) ? line.getc(index) : 8'h0A;
+        if (character == " " || character == 8'h09 || character == 8'h0A || character == 8'h0D ||
+            character == "#") begin
+          if (start >= 0) begin
+            if (token_count < TOKENS_MAX) begin
+              token_start[token_count] = start;
+              token_end[token_count] = index;
+            end
+            token_count++;
+          end
+          start = -1;
+          if (character == "#") break;
+        end else if (start < 0) begin
+          start = index;
+        end
+      end
+    endfunction
+
+    function bit token_is(int token, string word);
+      if (token_end[token] - token_start[token] != word.len()) return 1'b0;
+      for (int index = 0; index < word.len(); index++) begin
+        if (line.getc(token_start[token] + index) != word.getc(index)) return 1'b0;
+      end
+      return 1'b1;
+    endfunction
+
+    function string token_text(int token);
+      return line.substr(token_start[token], token_end[token] - 1);
+    endfunction
+
+    function bit hex_digits(int first, int last, output logic [63:0] value);
+      logic [7:0] character;
+      value = '0;
+      if (last <= first || last - first > 16) return 1'b0;
+      for (int index = first; index < last; index++) begin
+        character = line.getc(index);
+        if (character >= "0" && character <= "9") value = {value[59:0], 4'(character - 8'd48)};
+        else if (character >= "a" && character <= "f") value = {value[59:0], 4'(character - 8'd87)};
+        else if (character >= "A" && character <= "F") value = {value[59:0], 4'(character - 8'd55)};
+        else return 1'b0;
+      end
+      return 1'b1;
+    endfunction
+
+    function bit has_hex_prefix(int token);
+      return token_end[token] - token_start[token] > 2 && line.getc(token_start[token]) == "0" &&
+             (line.getc(token_start[token] + 1) == "x" || line.getc(token_start[token] + 1) == "X");
+    endfunction
+
+    // Hex, with or without 0x
+    function bit token_hex(int token, output logic [63:0] value);
+      if (has_hex_prefix(token)) return hex_digits(token_start[token] + 2, token_end[token], value);
+      return hex_digits(token_start[token], token_end[token], value);
+    endfunction
+
+    // Decimal unless it starts with 0x
+    function bit token_number(int token, output logic [63:0] value);
+      logic [7:0] character;
+      value = '0;
+      if (has_hex_prefix(token)) return hex_digits(token_start[token] + 2, token_end[token], value);
+      if (token_end[token] - token_start[token] > 18) return 1'b0;
+      for (int index = token_start[token]; index < token_end[token]; index++) begin
+        character = line.getc(index);
+        if (character < "0" || character > "9") return 1'b0;
+        value = value * 10 + 64'(character - 8'd48);
+      end
+      return 1'b1;
+    endfunction
+
+    function bit token_response(int token, output logic [1:0] resp);
+      resp = RESP_OKAY;
+      if (token_is(token, "OKAY")) return 1'b1;
+      resp = RESP_SLVERR;
+      return token_is(token, "SLVERR");
+    endfunction
+
+    // One link word: strictly later than the previous word of its link
+    function bit parse_word();
+      logic [63:0] value[3];
+      longint      cycle;
+      int          link;
+      int          last;
+
+      if (!token_number(1, value[0]) || !token_number(2, value[1]) || !token_hex(3, value[2]) ||
+          value[1] >= 64'(num_links)) begin
+        return 1'b0;
+      end
+      cycle = longint'(value[0]);
+      link = int'(value[1]);
+      last = word_cycle[link].size() - 1;
+      if (last >= 0 && cycle <= word_cycle[link][last]) return 1'b0;
+      word_cycle[link].push_back(cycle);
+      word_data[link].push_back(value[2]);
+      words_total++;
+      return 1'b1;
+    endfunction
+
+    // reg <cycle> W <addr> <data> [<response> [<wstrb>]] or reg <cycle> R <addr> [<data>]
+    function bit parse_access();
+      logic [63:0] value;
+      reg_access_t access;
+      bit          ok;
+
+      access = '{cycle: 0, write: 1'b0, addr: '0, data: '0, strb: 4'hF, check: 1'b0,
+                 resp: RESP_OKAY};
+      if (!token_number(1, value)) return 1'b0;
+      access.cycle = longint'(value);
+      if (!token_number(3, value) || value >= (64'd1 << addr_w)) return 1'b0;
+      access.addr = value[15:0];
+
+      if (token_is(2, "W") && token_count inside {[5:7]}) begin
+        ok = token_number(4, value) && value[63:32] == '0;
+        access.write = 1'b1;
+        access.data = value[31:0];
+        if (ok && token_count >= 6) begin
+          ok = token_response(5, access.resp);
+          access.check = 1'b1;
+        end
+        if (ok && token_count == 7) begin
+          ok = token_number(6, value) && value <= 64'hF;
+          access.strb = value[3:0];
+        end
+      end else if (token_is(2, "R") && token_count inside {4, 5}) begin
+        ok = 1'b1;
+        if (token_count == 5) begin
+          ok = token_number(4, value) && value[63:32] == '0;
+          access.data = value[31:0];
+          access.check = 1'b1;
+        end
+      end else begin
+        ok = 1'b0;
+      end
+
+      // Accesses run in file order, so their cycles must not go back
+      if (ok && reg_accesses.size() != 0 &&
+          access.cycle < reg_accesses[reg_accesses.size()-1].cycle) begin
+        ok = 1'b0;
+      end
+      if (ok) reg_accesses.push_back(access);
+      return ok;
+    endfunction
+
+    function bit parse_line();
+      logic [63:0] value[2];
+
+      if (token_count > TOKENS_MAX) return 1'b0;
+
+      // Words make up nearly all of a file, so they go first
+      if (token_count == 4 && token_is(0, "word")) return parse_word();
+      if (token_count >= 4 && token_is(0, "reg")) return parse_access();
+
+      if (token_count == 2 && token_is(0, "build")) begin
+        build_name = token_text(1);
+        return 1'b1;
+      end
+      if (token_count == 2 && token_is(0, "frame_len_min")) begin
+        if (!token_number(1, value[0])) return 1'b0;
+        frame_len_min = longint'(value[0]);
+        return 1'b1;
+      end
+      if (token_count == 3 && token_is(0, "mem")) begin
+        if (!token_number(1, value[0]) || !token_number(2, value[1]) || value[0] > 100) return 1'b0;
+        mem_given = 1'b1;
+        mem_stall = int'(value[0]);
+        mem_seed = int'(value[1]);
+        return 1'b1;
+      end
+      if (token_count == 2 && token_is(0, "mem_error")) begin
+        if (!token_number(1, value[0])) return 1'b0;
+        mem_errors.push_back(longint'(value[0]));
+        return 1'b1;
+      end
+      if (token_count == 3 && token_is(0, "host")) begin
+        if (!token_number(1, value[0]) || !token_number(2, value[1])) return 1'b0;
+        host_period = int'(value[0]);
+        host_max = int'(value[1]);
+        return 1'b1;
+      end
+      if (token_count == 2 && token_is(0, "sync")) begin
+        if (!token_number(1, value[0])) return 1'b0;
+        sync_cycles.push_back(longint'(value[0]));
+        return 1'b1;
+      end
+      if (token_count == 3 && token_is(0, "reset")) begin
+        if (!token_number(1, value[0]) || !token_number(2, value[1]) || value[1] == 0) return 1'b0;
+        reset_start.push_back(longint'(value[0]));
+        reset_length.push_back(longint'(value[1]));
+        return 1'b1;
+      end
+      if (token_count == 2 && token_is(0, "end")) begin
+        if (!token_number(1, value[0])) return 1'b0;
+        end_cycle = longint'(value[0]);
+        return 1'b1;
+      end
+      return 1'b0;
+    endfunction
+
+    function void error(string message);
+      errors++;
+      if (errors <= MESSAGES_MAX) $display("ERROR tb: %s", message);
+    endfunction
+
+    function void load(string path);
+      int file;
+      int line_number = 0;
+
+      file = $fopen(path, "r");
+      if (file == 0) begin
+        error($sformatf("cannot open stimulus %s", path));
+        return;
+      end
+
+      while ($fgets(line, file) != 0) begin
+        line_number++;
+        split();
+        if (token_count != 0 && !parse_line()) begin
+          error($sformatf("%s line %0d not understood (%s)", path, line_number, token_text(0)));
+        end
+      end
+      $fclose(file);
+
+      if (build_name == "") error("stimulus has no build line");
+      if (end_cycle < 0) error("stimulus has no end line");
+      sync_cycles.sort();
+    endfunction
+
+  endclass
+
+endpackage

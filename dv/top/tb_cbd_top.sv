@@ -1,0 +1,653 @@
+// Top-level testbench: runs one stimulus file and writes what it saw
+// verilator lint_off BLKSEQ
+// verilator lint_off PROCASSINIT
+// verilator lint_off UNUSEDSIGNAL
+// verilator lint_off DECLFILENAME
+module tb
+  import cbd_pkg::*;
+  import cbd_stimulus_pkg::*;
+#(
+  parameter int NUM_LINKS = 32,
+  parameter int WINDOW_DEPTH = 32,
+  parameter int DELAY_DEPTH = 128,
+  parameter int FRAME_LEN_MIN = 20_000
+);
+
+  localparam int     AXIL_ADDR_W = 16;
+  localparam int     RESET_CYCLES = 16;
+  localparam longint END_MARGIN = 20_000;
+  localparam longint ACCESS_TIMEOUT = 10_000;
+  localparam longint CLAIM_AHEAD = 8;
+
+  // Registers the testbench follows for coverage
+  localparam logic [15:0] ADDR_COMMAND = 16'h014;
+  localparam logic [15:0] ADDR_WINDOW = 16'h208;
+  localparam logic [15:0] ADDR_POLICY = 16'h210;
+  localparam logic [WINDOW_W-1:0] WINDOW_RESET = 11'd230;
+
+  // Clock, cycle count and reset
+  logic   clk = 1'b0;
+  logic   rst_n = 1'b0;
+  longint cycle = -longint'(RESET_CYCLES);
+
+  always #1 clk = ~clk;
+
+  // cycle is the number of the current rising edge. Cycle 0 is the first one out of the
+  // initial reset.
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // DUT ports
+  logic [NUM_LINKS-1:0]       link_tvalid;
+  logic [NUM_LINKS-1:0]       link_tready;
+  logic [NUM_LINKS-1:0][63:0] link_tdata;
+  logic                       time_sync = 1'b0;
+
+  logic                       axil_awvalid;
+  logic                       axil_awready;
+  logic [AXIL_ADDR_W-1:0]     axil_awaddr;
+  logic                       axil_wvalid;
+  logic                       axil_wready;
+  logic [31:0]                axil_wdata;
+  logic [3:0]                 axil_wstrb;
+  logic                       axil_bvalid;
+  logic                       axil_bready;
+  logic [1:0]                 axil_bresp;
+  logic                       axil_arvalid;
+  logic                       axil_arready;
+  logic [AXIL_ADDR_W-1:0]     axil_araddr;
+  logic                       axil_rvalid;
+  logic                       axil_rready;
+  logic [31:0]                axil_rdata;
+  logic [1:0]                 axil_rresp;
+
+  logic                       axi_awvalid;
+  logic                       axi_awready;
+  logic [AXI_ID_W-1:0]        axi_awid;
+  logic [HOST_ADDR_W-1:0]     axi_awaddr;
+  logic [7:0]                 axi_awlen;
+  logic [2:0]                 axi_awsize;
+  logic [1:0]                 axi_awburst;
+  logic [3:0]                 axi_awcache;
+  logic [2:0]                 axi_awprot;
+  logic                       axi_wvalid;
+  logic                       axi_wready;
+  logic [AXI_DATA_W-1:0]      axi_wdata;
+  logic [AXI_DATA_W/8-1:0]    axi_wstrb;
+  logic                       axi_wlast;
+  logic                       axi_bvalid;
+  logic                       axi_bready;
+  logic [AXI_ID_W-1:0]        axi_bid;
+  logic [1:0]                 axi_bresp;
+
+  logic                       irq;
+
+  cbd_top #(
+    .NUM_LINKS    (NUM_LINKS),
+    .WINDOW_DEPTH (WINDOW_DEPTH),
+    .DELAY_DEPTH  (DELAY_DEPTH),
+    .AXIL_ADDR_W  (AXIL_ADDR_W),
+    .FRAME_LEN_MIN(FRAME_LEN_W'(FRAME_LEN_MIN))
+  ) dut (
+    .i_clk         (clk),
+    .i_rst_n       (rst_n),
+    .i_link_tvalid (link_tvalid),
+    .o_link_tready (link_tready),
+    .i_link_tdata  (link_tdata),
+    .i_time_sync   (time_sync),
+    .i_axil_awvalid(axil_awvalid),
+    .o_axil_awready(axil_awready),
+    .i_axil_awaddr (axil_awaddr),
+    .i_axil_wvalid (axil_wvalid),
+    .o_axil_wready (axil_wready),
+    .i_axil_wdata  (axil_wdata),
+    .i_axil_wstrb  (axil_wstrb),
+    .o_axil_bvalid (axil_bvalid),
+    .i_axil_bready (axil_bready),
+    .o_axil_bresp  (axil_bresp),
+    .i_axil_arvalid(axil_arvalid),
+    .o_axil_arready(axil_arready),
+    .i_axil_araddr (axil_araddr),
+    .o_axil_rvalid (axil_rvalid),
+    .i_axil_rready (axil_rready),
+    .o_axil_rdata  (axil_rdata),
+    .o_axil_rresp  (axil_rresp),
+    .o_axi_awvalid (axi_awvalid),
+    .i_axi_awready (axi_awready),
+    .o_axi_awid    (axi_awid),
+    .o_axi_awaddr  (axi_awaddr),
+    .o_axi_awlen   (axi_awlen),
+    .o_axi_awsize  (axi_awsize),
+    .o_axi_awburst (axi_awburst),
+    .o_axi_awcache (axi_awcache),
+    .o_axi_awprot  (axi_awprot),
+    .o_axi_wvalid  (axi_wvalid),
+    .i_axi_wready  (axi_wready),
+    .o_axi_wdata   (axi_wdata),
+    .o_axi_wstrb   (axi_wstrb),
+    .o_axi_wlast   (axi_wlast),
+    .i_axi_bvalid  (axi_bvalid),
+    .o_axi_bready  (axi_bready),
+    .i_axi_bid     (axi_bid),
+    .i_axi_bresp   (axi_bresp),
+    .o_irq         (irq)
+  );
+
+  // Outcome event ports, observed for the latency probe and coverage only
+  lane_event_t   lane_events[NUM_LINKS];
+  stream_event_t merge_event;
+  stream_event_t sorter_events[SORTER_EVENT_PORTS];
+
+  assign merge_event = dut.u_merge.o_event;
+
+  for (genvar port = 0; port < SORTER_EVENT_PORTS; port++) begin : g_sorter_event
+    assign sorter_events[port] = dut.u_sorter.o_events[port];
+  end
+
+  // Stimulus, read once at time zero, and register results
+  typedef struct {
+    longint      cycle;
+    bit          write;
+    logic [15:0] addr;
+    logic [31:0] data;
+    logic [1:0]  resp;
+  } reg_result_t;
+
+  cbd_stimulus stimulus;
+  string       name;
+  string       stim_path;
+  string       out_path;
+  bit          stimulus_ready = 1'b0;
+  int unsigned errors = 0;
+
+  longint      end_cycle = -1;
+  reg_access_t reg_accesses[$];
+  longint      sync_cycles[$];
+  longint      reset_start[$];
+  longint      reset_length[$];
+
+  // Results
+  reg_result_t reg_results[$];
+  longint      irq_rises[$];
+  longint      refused_cycle[NUM_LINKS][$];
+  logic [63:0] refused_data[NUM_LINKS][$];
+  int unsigned links_collected = 0;
+  bit          collect = 1'b0;
+  bit          reg_done = 1'b0;
+
+  // Settings the testbench follows, for coverage only
+  logic [WINDOW_W-1:0] window_setting = WINDOW_RESET;
+  policy_e             policy_setting = POLICY_DISCARD;
+
+  function automatic void error(string message);
+    errors++;
+    if (errors <= MESSAGES_MAX) $display("ERROR %0d tb: %s", cycle, message);
+  endfunction
+
+  function automatic bit in_reset(longint at);
+    if (at < 0) return 1'b1;
+    foreach (reset_start[index]) begin
+      if (at >= reset_start[index] && at < reset_start[index] + reset_length[index]) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // Reset follows the stimulus, one edge ahead
+  always @(posedge clk) rst_n <= !in_reset(cycle + 1);
+
+  // Detectors, one per link
+  for (genvar link = 0; link < NUM_LINKS; link++) begin : g_link
+    cbd_detector u_detector (
+      .i_clk   (clk),
+      .i_cycle (cycle),
+      .o_tvalid(link_tvalid[link]),
+      .i_tready(link_tready[link]),
+      .o_tdata (link_tdata[link])
+    );
+
+    assign lane_events[link] = dut.g_link[link].u_ingress.o_lane;
+
+    initial begin
+      wait (stimulus_ready);
+      u_detector.word_cycle = stimulus.word_cycle[link];
+      u_detector.word_data = stimulus.word_data[link];
+      stimulus.word_cycle[link].delete();
+      stimulus.word_data[link].delete();
+
+      wait (collect);
+      refused_cycle[link] = u_detector.refused_cycle;
+      refused_data[link] = u_detector.refused_data;
+      links_collected++;
+    end
+  end
+
+  // Register slave master, host memory and host software
+  cbd_axil_master #(
+    .ADDR_W(AXIL_ADDR_W)
+  ) u_axil (
+    .i_clk    (clk),
+    .i_rst_n  (rst_n),
+    .o_awvalid(axil_awvalid),
+    .i_awready(axil_awready),
+    .o_awaddr (axil_awaddr),
+    .o_wvalid (axil_wvalid),
+    .i_wready (axil_wready),
+    .o_wdata  (axil_wdata),
+    .o_wstrb  (axil_wstrb),
+    .i_bvalid (axil_bvalid),
+    .o_bready (axil_bready),
+    .i_bresp  (axil_bresp),
+    .o_arvalid(axil_arvalid),
+    .i_arready(axil_arready),
+    .o_araddr (axil_araddr),
+    .i_rvalid (axil_rvalid),
+    .o_rready (axil_rready),
+    .i_rdata  (axil_rdata),
+    .i_rresp  (axil_rresp)
+  );
+
+  cbd_axi_mem #(
+    .ADDR_W(HOST_ADDR_W),
+    .DATA_W(AXI_DATA_W),
+    .ID_W  (AXI_ID_W),
+    .NAME  ("host_mem")
+  ) u_mem (
+    .i_clk    (clk),
+    .i_rst_n  (rst_n),
+    .i_awvalid(axi_awvalid),
+    .o_awready(axi_awready),
+    .i_awid   (axi_awid),
+    .i_awaddr (axi_awaddr),
+    .i_awlen  (axi_awlen),
+    .i_awsize (axi_awsize),
+    .i_awburst(axi_awburst),
+    .i_wvalid (axi_wvalid),
+    .o_wready (axi_wready),
+    .i_wdata  (axi_wdata),
+    .i_wstrb  (axi_wstrb),
+    .i_wlast  (axi_wlast),
+    .o_bvalid (axi_bvalid),
+    .i_bready (axi_bready),
+    .o_bid    (axi_bid),
+    .o_bresp  (axi_bresp)
+  );
+
+  cbd_host u_host (
+    .i_clk  (clk),
+    .i_rst_n(rst_n),
+    .i_cycle(cycle)
+  );
+
+  // Protocol monitors
+  cbd_axis_monitor #(
+    .NUM_LINKS(NUM_LINKS)
+  ) u_axis_monitor (
+    .i_clk   (clk),
+    .i_rst_n (rst_n),
+    .i_cycle (cycle),
+    .i_tvalid(link_tvalid),
+    .i_tready(link_tready),
+    .i_tdata (link_tdata)
+  );
+
+  cbd_axil_monitor #(
+    .ADDR_W(AXIL_ADDR_W)
+  ) u_axil_monitor (
+    .i_clk    (clk),
+    .i_rst_n  (rst_n),
+    .i_cycle  (cycle),
+    .i_awvalid(axil_awvalid),
+    .i_awready(axil_awready),
+    .i_awaddr (axil_awaddr),
+    .i_wvalid (axil_wvalid),
+    .i_wready (axil_wready),
+    .i_wdata  (axil_wdata),
+    .i_wstrb  (axil_wstrb),
+    .i_bvalid (axil_bvalid),
+    .i_bready (axil_bready),
+    .i_bresp  (axil_bresp),
+    .i_arvalid(axil_arvalid),
+    .i_arready(axil_arready),
+    .i_araddr (axil_araddr),
+    .i_rvalid (axil_rvalid),
+    .i_rready (axil_rready),
+    .i_rdata  (axil_rdata),
+    .i_rresp  (axil_rresp)
+  );
+
+  cbd_axi_monitor u_axi_monitor (
+    .i_clk    (clk),
+    .i_rst_n  (rst_n),
+    .i_cycle  (cycle),
+    .i_awvalid(axi_awvalid),
+    .i_awready(axi_awready),
+    .i_awid   (axi_awid),
+    .i_awaddr (axi_awaddr),
+    .i_awlen  (axi_awlen),
+    .i_awsize (axi_awsize),
+    .i_awburst(axi_awburst),
+    .i_awcache(axi_awcache),
+    .i_awprot (axi_awprot),
+    .i_wvalid (axi_wvalid),
+    .i_wready (axi_wready),
+    .i_wdata  (axi_wdata),
+    .i_wstrb  (axi_wstrb),
+    .i_wlast  (axi_wlast),
+    .i_bvalid (axi_bvalid),
+    .i_bready (axi_bready),
+    .i_bid    (axi_bid),
+    .i_bresp  (axi_bresp)
+  );
+
+  // Latency probe and coverage
+  cbd_latency_probe #(
+    .NUM_LINKS(NUM_LINKS)
+  ) u_latency (
+    .i_clk   (clk),
+    .i_rst_n (rst_n),
+    .i_cycle (cycle),
+    .i_tvalid(link_tvalid),
+    .i_tready(link_tready),
+    .i_tdata (link_tdata),
+    .i_lane  (lane_events),
+    .i_merge (merge_event),
+    .i_sorter(sorter_events)
+  );
+
+  cbd_top_coverage #(
+    .NUM_LINKS(NUM_LINKS)
+  ) u_coverage (
+    .i_clk        (clk),
+    .i_rst_n      (rst_n),
+    .i_lane       (lane_events),
+    .i_merge      (merge_event),
+    .i_sorter     (sorter_events),
+    .i_awvalid    (axi_awvalid),
+    .i_awready    (axi_awready),
+    .i_wvalid     (axi_wvalid),
+    .i_wready     (axi_wready),
+    .i_bvalid     (axi_bvalid),
+    .i_bready     (axi_bready),
+    .i_bresp      (axi_bresp),
+    .i_outstanding(3'(u_axi_monitor.outstanding))
+  );
+
+  function automatic string response_name(logic [1:0] resp);
+    if (resp == RESP_OKAY) return "OKAY";
+    return "SLVERR";
+  endfunction
+
+  function automatic string access_name(bit write);
+    if (write) return "write";
+    return "read";
+  endfunction
+
+  // The build and the models follow the stimulus
+  task automatic configure();
+    bit fits;
+
+    fits = (stimulus.build_name == "large" && NUM_LINKS == 32 && WINDOW_DEPTH == 32 &&
+            DELAY_DEPTH == 128) ||
+           (stimulus.build_name == "small" && NUM_LINKS == 8 && WINDOW_DEPTH == 16 &&
+            DELAY_DEPTH == 64);
+    if (stimulus.build_name != "" && !fits) begin
+      stimulus.error($sformatf("stimulus is for the %s build, testbench has %0d links",
+                               stimulus.build_name, NUM_LINKS));
+    end
+    if (stimulus.frame_len_min >= 0 && stimulus.frame_len_min != longint'(FRAME_LEN_MIN)) begin
+      stimulus.error($sformatf("stimulus wants FRAME_LEN_MIN %0d, testbench has %0d",
+                               stimulus.frame_len_min, FRAME_LEN_MIN));
+    end
+
+    if (stimulus.mem_given) begin
+      u_mem.set_stall(stimulus.mem_stall, stimulus.mem_stall, 0);
+      u_mem.set_seed(stimulus.mem_seed);
+    end
+    foreach (stimulus.mem_errors[index]) u_mem.fail_on_burst(stimulus.mem_errors[index]);
+    u_host.period = stimulus.host_period;
+    u_host.max_records = stimulus.host_max;
+
+    end_cycle = stimulus.end_cycle;
+    reg_accesses = stimulus.reg_accesses;
+    sync_cycles = stimulus.sync_cycles;
+    reset_start = stimulus.reset_start;
+    reset_length = stimulus.reset_length;
+  endtask
+
+  initial begin
+    if (!$value$plusargs("stim=%s", stim_path)) stim_path = "";
+    if (!$value$plusargs("out=%s", out_path)) out_path = "";
+    if (!$value$plusargs("name=%s", name)) begin
+      name = stim_path;
+      for (int index = name.len() - 1; index >= 0; index--) begin
+        if (name.getc(index) == "/") begin
+          name = name.substr(index + 1, name.len() - 1);
+          break;
+        end
+      end
+      if (name.len() > 5 && name.substr(name.len() - 5, name.len() - 1) == ".stim") begin
+        name = name.substr(0, name.len() - 6);
+      end
+    end
+
+    if (stim_path == "" || out_path == "") begin
+      $display("FAIL %s needs +stim=<file> and +out=<file>", name);
+      $finish;
+    end
+
+    stimulus = new(NUM_LINKS, AXIL_ADDR_W);
+    stimulus.load(stim_path);
+    configure();
+    if (stimulus.errors != 0) begin
+      $display("FAIL %s stimulus (%0d problems)", name, stimulus.errors);
+      $finish;
+    end
+    stimulus_ready = 1'b1;
+  end
+
+  // Time sync pulses
+  always @(posedge clk) begin
+    time_sync <= 1'b0;
+    while (sync_cycles.size() != 0 && sync_cycles[0] <= cycle + 1) begin
+      if (sync_cycles[0] == cycle + 1) time_sync <= 1'b1;
+      void'(sync_cycles.pop_front());
+    end
+  end
+
+  function automatic void follow_settings(reg_result_t result);
+    if (!result.write || result.resp != RESP_OKAY) return;
+    if (result.addr == ADDR_WINDOW) window_setting = result.data[WINDOW_W-1:0];
+    if (result.addr == ADDR_POLICY) policy_setting = policy_e'(result.data[1:0]);
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      window_setting = WINDOW_RESET;
+      policy_setting = POLICY_DISCARD;
+    end
+  end
+
+  // Register accesses from the stimulus. We take the master a few cycles early so that a host
+  // access cannot delay the stimulus. An access due in reset waits for its end, and one cut by
+  // reset is not reported, because it got no response.
+  initial begin
+    reg_access_t access;
+    reg_result_t result;
+    bit          aborted;
+
+    wait (stimulus_ready);
+    @(posedge clk);
+    foreach (reg_accesses[index]) begin
+      access = reg_accesses[index];
+      while (cycle + 1 + CLAIM_AHEAD < access.cycle) @(posedge clk);
+      u_axil.claim(1'b1);
+      while (cycle + 1 < access.cycle || in_reset(cycle + 1)) @(posedge clk);
+
+      result = '{cycle: cycle + 1, write: access.write, addr: access.addr, data: '0,
+                 resp: RESP_OKAY};
+      if (access.write) begin
+        result.data = access.data;
+        u_axil.write(access.addr, access.data, access.strb, result.resp, aborted);
+      end else begin
+        u_axil.read(access.addr, result.data, result.resp, aborted);
+      end
+      u_axil.hand_back();
+
+      if (aborted) begin
+        $display("NOTE %0d tb: %s 0x%03h issued at %0d cut by reset", cycle,
+                 access_name(access.write), access.addr, result.cycle);
+        continue;
+      end
+      reg_results.push_back(result);
+      follow_settings(result);
+
+      // Expected values are the checker's to judge, so a mismatch is only noted here
+      if (access.check && result.resp != access.resp) begin
+        $display("NOTE %0d tb: %s 0x%03h issued at %0d: response %s, scenario expects %s", cycle,
+                 access_name(access.write), access.addr, result.cycle,
+                 response_name(result.resp), response_name(access.resp));
+      end
+      if (access.check && !access.write && result.data != access.data) begin
+        $display("NOTE %0d tb: read 0x%03h issued at %0d: 0x%08h, scenario expects 0x%08h", cycle,
+                 access.addr, result.cycle, result.data, access.data);
+      end
+    end
+    reg_done = 1'b1;
+  end
+
+  // Interrupt edges
+  logic irq_previous = 1'b0;
+
+  always @(posedge clk) begin
+    if (cycle >= 0) begin
+      if (irq === 1'b1 && irq_previous !== 1'b1) irq_rises.push_back(cycle);
+      irq_previous <= irq;
+    end
+  end
+
+`ifndef SYNTHESIS
+  a_irq_known: assert property (@(posedge clk) rst_n |-> !$isunknown(irq))
+  else error("o_irq unknown after reset");
+`endif
+
+  // Watchdog
+  always @(posedge clk) begin
+    if (stimulus_ready && cycle > end_cycle + END_MARGIN) begin
+      $display("FAIL %s watchdog (cycle %0d, end %0d, register accesses done %0d, host done %0d)",
+               name, cycle, end_cycle, reg_done, u_host.final_done);
+      $finish;
+    end
+    if (u_axil.active_cycles > ACCESS_TIMEOUT) begin
+      $display("FAIL %s watchdog (register access without response for %0d cycles)", name,
+               u_axil.active_cycles);
+      $finish;
+    end
+  end
+
+  // Output file
+  task automatic write_results();
+    int          file;
+    int unsigned next[NUM_LINKS];
+    int          pick;
+
+    file = $fopen(out_path, "w");
+    if (file == 0) begin
+      error($sformatf("cannot write %s", out_path));
+      return;
+    end
+
+    // Refused words in (cycle, link) order
+    foreach (next[link]) next[link] = 0;
+    forever begin
+      pick = -1;
+      for (int link = 0; link < NUM_LINKS; link++) begin
+        if (next[link] < refused_cycle[link].size() &&
+            (pick < 0 || refused_cycle[link][next[link]] < refused_cycle[pick][next[pick]])) begin
+          pick = link;
+        end
+      end
+      if (pick < 0) break;
+      $fdisplay(file, "refused %0d %0d 0x%016h", refused_cycle[pick][next[pick]], pick,
+                refused_data[pick][next[pick]]);
+      next[pick]++;
+    end
+
+    foreach (reg_results[index]) begin
+      if (reg_results[index].write) begin
+        $fdisplay(file, "regwrite %0d 0x%03h %s", reg_results[index].cycle, reg_results[index].addr,
+                  response_name(reg_results[index].resp));
+      end else begin
+        $fdisplay(file, "regread %0d 0x%03h 0x%08h %s", reg_results[index].cycle,
+                  reg_results[index].addr, reg_results[index].data,
+                  response_name(reg_results[index].resp));
+      end
+    end
+
+    foreach (u_host.records[0][index]) $fdisplay(file, "lm 0x%032h", u_host.records[0][index]);
+    foreach (u_host.records[1][index]) $fdisplay(file, "fr 0x%032h", u_host.records[1][index]);
+
+    $fdisplay(file, "dma_stall_ticks %0d", u_axi_monitor.stall_ticks);
+    foreach (irq_rises[index]) $fdisplay(file, "irq_rise %0d", irq_rises[index]);
+    $fdisplay(file, "latency_max %0d", u_latency.latency_max);
+    $fdisplay(file, "cycles %0d", cycle);
+    $fclose(file);
+  endtask
+
+  // Coverage of what the host saw. Window edges are judged against the last WINDOW written.
+  task automatic sample_coverage();
+    pair_record_t  pair;
+    frame_header_t header;
+
+    foreach (u_host.records[0][index]) begin
+      pair = pair_record_t'(u_host.records[0][index]);
+      u_coverage.sample_pair(pair, window_setting, policy_setting);
+    end
+    foreach (u_host.records[1][index]) begin
+      header = frame_header_t'(u_host.records[1][index]);
+      if (header.kind == REC_FRAME_HEADER) u_coverage.sample_close(header);
+    end
+    foreach (reg_results[index]) begin
+      if (reg_results[index].write && reg_results[index].addr == ADDR_COMMAND &&
+          reg_results[index].data[0]) begin
+        u_coverage.sample_arm(reg_results[index].resp != RESP_OKAY);
+      end
+    end
+  endtask
+
+  // End of the run: let the register accesses finish, drain the rings, write the results
+  initial begin
+    longint refused_total;
+
+    wait (stimulus_ready);
+    while (cycle < end_cycle) @(posedge clk);
+    wait (reg_done);
+    u_host.final_request = 1'b1;
+    wait (u_host.final_done);
+
+    collect = 1'b1;
+    wait (links_collected == NUM_LINKS);
+    refused_total = 0;
+    foreach (refused_cycle[link]) refused_total += longint'(refused_cycle[link].size());
+    write_results();
+    sample_coverage();
+
+    $display("tb: %0d cycles, %0d words, %0d refused, %0d register accesses", cycle,
+             stimulus.words_total, refused_total, reg_results.size());
+    $display("tb: %0d list-mode and %0d frame records, %0d host visits, %0d restarts, %0d bursts",
+             u_host.records[0].size(), u_host.records[1].size(), u_host.visits, u_host.restarts,
+             u_mem.bursts);
+    $display("tb: latency_max %0d (module %0d, decided at %0d), %0d singles undecided at the end",
+             u_latency.latency_max, u_latency.latency_max_module, u_latency.latency_max_cycle,
+             u_latency.undecided());
+    if (u_latency.unmatched != 0) begin
+      $display("NOTE latency probe: %0d outcome events had no undecided single",
+               u_latency.unmatched);
+    end
+
+    errors += u_axis_monitor.errors + u_axil_monitor.errors + u_axi_monitor.errors +
+              u_host.errors + u_mem.errors;
+    if (errors == 0) $display("PASS %s", name);
+    else $display("FAIL %s (%0d testbench errors)", name, errors);
+    $finish;
+  end
+
+endmodule
