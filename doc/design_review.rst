@@ -51,7 +51,7 @@ First review
        slots.
      - serious
      - An allocation pointer that advances on acceptance decides full. The write pointer follows responses.
-     - ``dma`` unit test (ring nearly full with bursts outstanding), ``dma_backpressure``
+     - ``dma`` unit test (ring nearly full with bursts outstanding), ``dma_ring_full``
    * - 6
      - A ring shrunk mid-run let bursts run past the ring end.
      - serious
@@ -62,7 +62,7 @@ First review
      - serious
      - The DMA stops, holds the write pointer at the failed burst, counts every later record as lost and
        interrupts until cleared.
-     - ``dma`` unit test, ``dma_backpressure``
+     - ``dma`` unit test, ``dma_error``
    * - 8
      - The root checked lateness against the last released single, so a revived link's single slipped in
        behind the published W.
@@ -93,7 +93,7 @@ First review
      - The window join fed a 56-bit opener time back every cycle.
      - serious
      - Gaps are computed feed-forward and each entry keeps a narrow saturating age.
-     - ``sorter`` unit test (one item per cycle), ``make synth`` (not yet run)
+     - ``sorter`` unit test, ``make synth``
    * - 14
      - Lane sweeps and stream updates shared one RAM port, so lane accumulators wrapped during a long drain.
      - serious
@@ -150,6 +150,7 @@ Second review
    * - S5
      - The policy and table used near ``APPLY_TIME`` depended on when heartbeats moved W.
      - serious
-     - The root publishes W = ``APPLY_TIME`` before the apply marker, and the sorter resolves every window that
-       ends before ``APPLY_TIME`` before loading the new set.
+     - The root publishes W = ``APPLY_TIME`` before the apply marker. A window keeps the policy in force
+       when it opened, and a pair is checked against the table in force when it is formed, both by
+       timestamp, so heartbeat timing cannot change the result.
      - ``apply_policy``, ``merge`` unit test
