@@ -50,42 +50,42 @@ module cbd_merge
   localparam time_t STOP_OFFSET = CLOSE_DELAY + TIME_W'(1);
   localparam int BOUND_LOW_W = $clog2(int'(STOP_OFFSET) + 1);
 
-  time_t                                start_time;
-  logic                                 started_r;
-  logic                                 starting_r;
-  logic                                 feed_en;
+  time_t                  start_time;
+  logic                   started_r;
+  logic                   starting_r;
+  logic                   feed_en;
 
   // Watermark seen by the leaves
-  time_t                                wmark;
-  time_t                                wseen_r;
-  time_t                                wseen_limit_r;
-  time_t                                wseen_d1_r;
-  time_t                                wseen_late_r;
-  time_t                                wseen_clamp_d1_r;
-  time_t                                wseen_clamp_r;
-  logic        [        KEY_TIME_W-1:0] token_key_r;
+  time_t                  wmark;
+  time_t                  wseen_r;
+  time_t                  wseen_limit_r;
+  time_t                  wseen_d1_r;
+  time_t                  wseen_late_r;
+  time_t                  wseen_clamp_d1_r;
+  time_t                  wseen_clamp_r;
+  logic  [KEY_TIME_W-1:0] token_key_r;
 
   // Silent and stop bounds
   localparam int SILENT_LOW_W = LATENESS_W + 1;
   localparam int SILENT_MARGIN = 8;
 
-  logic        [        SILENT_LOW_W-1:0] lateness_margin_r;
-  logic        [          SILENT_LOW_W:0] silent_low_r;
+  logic        [       SILENT_LOW_W-1:0] lateness_margin_r;
+  logic        [         SILENT_LOW_W:0] silent_low_r;
   logic        [TICK_W-SILENT_LOW_W-1:0] silent_high_r;
-  time_t                                silent_bound_r;
-  time_t                                stop_units;
-  logic        [         BOUND_LOW_W:0] stop_low_r;
-  logic        [TIME_W-BOUND_LOW_W-1:0] stop_high_r;
-  time_t                                stop_bound_r;
-  logic                                 stopping_d1_r;
-  logic                                 stopping_r;
+  time_t                                 silent_bound_r;
+  time_t                                 stop_units;
+  logic        [          BOUND_LOW_W:0] stop_low_r;
+  logic        [ TIME_W-BOUND_LOW_W-1:0] stop_high_r;
+  time_t                                 stop_bound_r;
+  logic                                  stopping_d1_r;
+  logic                                  stopping_r;
 
   // Tree streams in heap order: node k feeds stream k from streams 2k+1 and 2k+2, and the
   // leaves drive the last NUM_LINKS streams.
-  logic                                 stream_valid        [NUM_STREAMS];
-  logic                                 stream_ready        [NUM_STREAMS];
-  logic                                 stream_ready_replace[NUM_STREAMS];
-  merge_item_t                          stream_item         [NUM_STREAMS];
+  logic                                  stream_valid        [NUM_STREAMS];
+  logic                                  stream_ready        [NUM_STREAMS];
+  logic                                  stream_ready_replace[NUM_STREAMS];
+  merge_item_t                           stream_item         [NUM_STREAMS];
 
   assign start_time = {i_frame_start, SUBTICK_W'(0)};
 
@@ -118,9 +118,9 @@ module cbd_merge
   // below its time.
   always_ff @(posedge i_clk) begin
     lateness_margin_r <= SILENT_LOW_W'(i_lateness) + SILENT_LOW_W'(SILENT_MARGIN);
-    silent_low_r      <= {1'b0, i_now[SILENT_LOW_W-1:0]} - {1'b0, lateness_margin_r};
-    silent_high_r     <= i_now[TICK_W-1:SILENT_LOW_W];
-    silent_bound_r    <= {
+    silent_low_r <= {1'b0, i_now[SILENT_LOW_W-1:0]} - {1'b0, lateness_margin_r};
+    silent_high_r <= i_now[TICK_W-1:SILENT_LOW_W];
+    silent_bound_r <= {
       silent_high_r - (TICK_W - SILENT_LOW_W)'(silent_low_r[SILENT_LOW_W]),
       silent_low_r[SILENT_LOW_W-1:0],
       SUBTICK_W'(0)

@@ -9,30 +9,30 @@ module cbd_merge_leaf
 #(
     parameter int LINK_ID = 0
 ) (
-    input  logic        i_clk,
-    input  logic        i_rst_n,
-    input  logic        i_start,
-    input  time_t       i_start_time,
-    input  logic        i_run,
-    input  logic        i_feed_en,
+    input logic  i_clk,
+    input logic  i_rst_n,
+    input logic  i_start,
+    input time_t i_start_time,
+    input logic  i_run,
+    input logic  i_feed_en,
 
     // Ingress
-    input  logic        i_item_valid,
-    output logic        o_item_ready,
-    input  link_item_t  i_item,
-    input  logic        i_silent,
+    input  logic       i_item_valid,
+    output logic       o_item_ready,
+    input  link_item_t i_item,
+    input  logic       i_silent,
 
     // Shared bounds
-    input  time_t       i_silent_bound,
-    input  logic        i_stopping,
-    input  time_t       i_stop_bound,
+    input time_t i_silent_bound,
+    input logic  i_stopping,
+    input time_t i_stop_bound,
 
     // Watermark seen, as fed to the compares and again two cycles later
-    input  time_t       i_wseen,
-    input  time_t       i_wseen_limit,
-    input  time_t       i_wseen_late,
-    input  time_t       i_wseen_clamp,
-    input  logic [KEY_TIME_W-1:0] i_token_key,
+    input time_t                  i_wseen,
+    input time_t                  i_wseen_limit,
+    input time_t                  i_wseen_late,
+    input time_t                  i_wseen_clamp,
+    input logic  [KEY_TIME_W-1:0] i_token_key,
 
     // Tree
     output logic        o_valid,
@@ -47,45 +47,45 @@ module cbd_merge_leaf
   localparam logic [LINK_W-1:0] LINK = LINK_W'(LINK_ID);
 
   // Queue
-  link_item_t           entry_r[DEPTH];
-  logic [PTR_W-1:0]     wr_ptr_r;
-  logic [PTR_W-1:0]     wr_ptr_nxt;
-  logic [PTR_W-1:0]     head_ptr_r;
-  logic [PTR_W-1:0]     head_ptr_nxt;
-  logic [PTR_W-1:0]     eval_ptr_r;
-  logic [PTR_W-1:0]     eval_ptr_nxt;
-  logic [PTR_W-1:0]     count;
-  logic [PTR_W-1:0]     count_nxt;
-  logic                 ready_r;
-  logic                 push;
-  link_item_t           head_entry;
-  time_t                last_time_r;
-  logic                 idle_silent;
+  link_item_t               entry_r             [DEPTH];
+  logic       [  PTR_W-1:0] wr_ptr_r;
+  logic       [  PTR_W-1:0] wr_ptr_nxt;
+  logic       [  PTR_W-1:0] head_ptr_r;
+  logic       [  PTR_W-1:0] head_ptr_nxt;
+  logic       [  PTR_W-1:0] eval_ptr_r;
+  logic       [  PTR_W-1:0] eval_ptr_nxt;
+  logic       [  PTR_W-1:0] count;
+  logic       [  PTR_W-1:0] count_nxt;
+  logic                     ready_r;
+  logic                     push;
+  link_item_t               head_entry;
+  time_t                    last_time_r;
+  logic                     idle_silent;
 
   // Candidate and its two compare stages
-  logic                 unevaluated;
-  time_t                feed_time;
-  logic                 generation_r;
-  logic                 stage1_valid_r;
-  logic                 stage1_queued_r;
-  logic                 stage1_generation_r;
-  logic [INDEX_W-1:0]   stage1_index_r;
-  time_t                stage1_time_r;
-  logic                 stage2_valid_r;
-  logic                 stage2_queued_r;
-  logic                 stage2_generation_r;
-  logic [INDEX_W-1:0]   stage2_index_r;
-  time_t                stage2_time_r;
-  logic                 before_seen;
-  logic                 before_limit;
+  logic                     unevaluated;
+  time_t                    feed_time;
+  logic                     generation_r;
+  logic                     stage1_valid_r;
+  logic                     stage1_queued_r;
+  logic                     stage1_generation_r;
+  logic       [INDEX_W-1:0] stage1_index_r;
+  time_t                    stage1_time_r;
+  logic                     stage2_valid_r;
+  logic                     stage2_queued_r;
+  logic                     stage2_generation_r;
+  logic       [INDEX_W-1:0] stage2_index_r;
+  time_t                    stage2_time_r;
+  logic                     before_seen;
+  logic                     before_limit;
 
   // Offer
-  logic                 queued_current;
-  logic                 late;
-  logic                 far;
-  time_t                bound_time;
-  logic                 commit;
-  logic                 replay;
+  logic                     queued_current;
+  logic                     late;
+  logic                     far;
+  time_t                    bound_time;
+  logic                     commit;
+  logic                     replay;
 
   assign count       = wr_ptr_r - head_ptr_r;
   assign unevaluated = eval_ptr_r != wr_ptr_r;
@@ -168,15 +168,15 @@ module cbd_merge_leaf
     if (queued_current) begin
       o_valid = 1'b1;
       if (head_entry.is_single && late) begin
-        o_item.kind          = MERGE_LATE;
-        o_item.key_time      = i_token_key;
-        o_item.single        = with_module(head_entry.single, LINK);
-        commit               = i_ready_replace;
+        o_item.kind     = MERGE_LATE;
+        o_item.key_time = i_token_key;
+        o_item.single   = with_module(head_entry.single, LINK);
+        commit          = i_ready_replace;
       end else if (head_entry.is_single && !far) begin
-        o_item.kind          = MERGE_SINGLE;
-        o_item.key_time      = stage2_time_r[KEY_TIME_W-1:0];
-        o_item.single        = with_module(head_entry.single, LINK);
-        commit               = i_ready;
+        o_item.kind     = MERGE_SINGLE;
+        o_item.key_time = stage2_time_r[KEY_TIME_W-1:0];
+        o_item.single   = with_module(head_entry.single, LINK);
+        commit          = i_ready;
       end else if (!head_entry.is_single) begin
         commit = i_ready_replace;
       end
@@ -249,6 +249,14 @@ module cbd_merge_leaf
   assign o_item_ready = ready_r && i_rst_n && !i_start;
 
 `ifndef SYNTHESIS
+  merge_key_t offer_key;
+  merge_key_t seen_key;
+  logic       offer_before_seen;
+
+  assign offer_key         = {o_item.key_time, LINK};
+  assign seen_key          = {i_wseen_late[KEY_TIME_W-1:0], LINK};
+  assign offer_before_seen = key_before(offer_key, seen_key);
+
   a_count_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) count <= PTR_W'(DEPTH));
 
@@ -269,7 +277,7 @@ module cbd_merge_leaf
 
   a_offer_not_before_seen :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_valid && o_item.kind != MERGE_LATE |-> !key_before({o_item.key_time, LINK}, {i_wseen_late[KEY_TIME_W-1:0], LINK}));
+      o_valid && o_item.kind != MERGE_LATE |-> !offer_before_seen);
 `endif
 
 endmodule

@@ -7,9 +7,9 @@ module cbd_merge_node
   import cbd_pkg::*;
   import cbd_merge_pkg::*;
 (
-    input  logic        i_clk,
-    input  logic        i_rst_n,
-    input  logic        i_start,
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_start,
 
     input  logic        i_left_valid,
     output logic        o_left_ready,
@@ -33,40 +33,40 @@ module cbd_merge_node
   localparam int QUEUE_DEPTH = 2;
   localparam int QUEUE_COUNT_W = $clog2(QUEUE_DEPTH + 1);
 
-  logic                     in_valid[SIDES];
-  merge_item_t              in_item[SIDES];
-  logic                     ready_r[SIDES];
-  logic                     ready_replace_r[SIDES];
-  logic [QUEUE_COUNT_W-1:0] count_r[SIDES];
-  merge_item_t              head[SIDES];
-  logic                     pop[SIDES];
-  logic                     both;
-  logic                     right_first;
-  logic                     fire;
+  logic                            in_valid       [SIDES];
+  merge_item_t                     in_item        [SIDES];
+  logic                            ready_r        [SIDES];
+  logic                            ready_replace_r[SIDES];
+  logic        [QUEUE_COUNT_W-1:0] count_r        [SIDES];
+  merge_item_t                     head           [SIDES];
+  logic                            pop            [SIDES];
+  logic                            both;
+  logic                            right_first;
+  logic                            fire;
 
-  assign in_valid[LEFT]      = i_left_valid;
-  assign in_valid[RIGHT]     = i_right_valid;
-  assign in_item[LEFT]       = i_left;
-  assign in_item[RIGHT]      = i_right;
-  assign o_left_ready        = ready_r[LEFT];
-  assign o_right_ready       = ready_r[RIGHT];
+  assign in_valid[LEFT]        = i_left_valid;
+  assign in_valid[RIGHT]       = i_right_valid;
+  assign in_item[LEFT]         = i_left;
+  assign in_item[RIGHT]        = i_right;
+  assign o_left_ready          = ready_r[LEFT];
+  assign o_right_ready         = ready_r[RIGHT];
   assign o_left_ready_replace  = ready_replace_r[LEFT];
   assign o_right_ready_replace = ready_replace_r[RIGHT];
 
   // Input queues
   for (genvar side = 0; side < SIDES; side++) begin : g_queue
-    merge_item_t              entry_r  [QUEUE_DEPTH];
-    merge_item_t              entry_nxt[QUEUE_DEPTH];
-    logic [QUEUE_COUNT_W-1:0] kept;
-    logic [QUEUE_COUNT_W-1:0] count_nxt;
-    logic                     light;
-    logic                     push;
-    logic                     replace;
-    logic                     tail_bound_nxt;
+    merge_item_t                     entry_r        [QUEUE_DEPTH];
+    merge_item_t                     entry_nxt      [QUEUE_DEPTH];
+    logic        [QUEUE_COUNT_W-1:0] kept;
+    logic        [QUEUE_COUNT_W-1:0] count_nxt;
+    logic                            light;
+    logic                            push;
+    logic                            replace;
+    logic                            tail_bound_nxt;
 
     always_comb begin
-      light = in_item[side].kind != MERGE_SINGLE;
-      push  = in_valid[side] && (light ? ready_replace_r[side] : ready_r[side]);
+      light     = in_item[side].kind != MERGE_SINGLE;
+      push      = in_valid[side] && (light ? ready_replace_r[side] : ready_r[side]);
       entry_nxt = entry_r;
       kept      = count_r[side];
 
@@ -94,16 +94,16 @@ module cbd_merge_node
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
-        count_r[side]       <= '0;
-        ready_r[side]       <= 1'b0;
+        count_r[side]         <= '0;
+        ready_r[side]         <= 1'b0;
         ready_replace_r[side] <= 1'b0;
       end else if (i_start) begin
-        count_r[side]       <= '0;
-        ready_r[side]       <= 1'b1;
+        count_r[side]         <= '0;
+        ready_r[side]         <= 1'b1;
         ready_replace_r[side] <= 1'b1;
       end else begin
-        count_r[side]       <= count_nxt;
-        ready_r[side]       <= count_nxt < QUEUE_COUNT_W'(QUEUE_DEPTH);
+        count_r[side]         <= count_nxt;
+        ready_r[side]         <= count_nxt < QUEUE_COUNT_W'(QUEUE_DEPTH);
         ready_replace_r[side] <= count_nxt < QUEUE_COUNT_W'(QUEUE_DEPTH) || tail_bound_nxt;
       end
     end

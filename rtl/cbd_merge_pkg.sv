@@ -3,28 +3,6 @@ package cbd_merge_pkg;
 
   import cbd_pkg::*;
 
-  // Time and module of a single, reached by position
-  localparam int SINGLE_W = $bits(single_t);
-  localparam int SINGLE_MODULE_LSB = CRYSTAL_W + ENERGY_W + 1;
-
-  // Accessors read only part of their argument
-  /* verilator lint_off UNUSEDSIGNAL */
-
-  function automatic time_t single_time(single_t single);
-    return single[SINGLE_W-1-:TIME_W];
-  endfunction
-
-  function automatic logic [LINK_W-1:0] single_module(single_t single);
-    return single[SINGLE_MODULE_LSB+:LINK_W];
-  endfunction
-
-  function automatic single_t with_module(single_t single, logic [LINK_W-1:0] link);
-    single_t result;
-    result = single;
-    result[SINGLE_MODULE_LSB+:LINK_W] = link;
-    return result;
-  endfunction
-
   typedef enum logic [1:0] {
     MERGE_BOUND  = 2'd0,
     MERGE_SINGLE = 2'd1,
@@ -44,10 +22,27 @@ package cbd_merge_pkg;
 
   typedef logic [KEY_W-1:0] merge_key_t;
 
+  // Accessors read only part of their argument
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic time_t single_time(single_t single);
+    return single.timestamp;
+  endfunction
+
+  function automatic logic [LINK_W-1:0] single_module(single_t single);
+    return single.module_id;
+  endfunction
+
   function automatic merge_key_t item_key(merge_item_t item);
-    return {item.key_time, single_module(item.single)};
+    return {item.key_time, item.single.module_id};
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic single_t with_module(single_t single, logic [LINK_W-1:0] link);
+    single_t result;
+    result           = single;
+    result.module_id = link;
+    return result;
+  endfunction
 
   // Modular order on 37-bit keys, exact while the two times lie within 2^31 units
   function automatic logic key_before(merge_key_t a, merge_key_t b);
@@ -65,11 +60,11 @@ package cbd_merge_pkg;
 
   function automatic merge_item_t bound_item(time_t bound, logic [LINK_W-1:0] link);
     merge_item_t item;
-    item          = '0;
-    item.kind     = MERGE_BOUND;
-    item.key_time = bound[KEY_TIME_W-1:0];
-    item.single[SINGLE_W-1-:TIME_W] = bound;
-    item.single   = with_module(item.single, link);
+    item                  = '0;
+    item.kind             = MERGE_BOUND;
+    item.key_time         = bound[KEY_TIME_W-1:0];
+    item.single.timestamp = bound;
+    item.single.module_id = link;
     return item;
   endfunction
 

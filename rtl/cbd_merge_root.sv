@@ -7,27 +7,27 @@ module cbd_merge_root
   import cbd_pkg::*;
   import cbd_merge_pkg::*;
 (
-    input  logic          i_clk,
-    input  logic          i_rst_n,
-    input  logic          i_start,
-    input  time_t         i_start_time,
+    input logic  i_clk,
+    input logic  i_rst_n,
+    input logic  i_start,
+    input time_t i_start_time,
 
     // Tree
-    input  logic          i_valid,
-    output logic          o_ready,
-    input  merge_item_t   i_item,
+    input  logic        i_valid,
+    output logic        o_ready,
+    input  merge_item_t i_item,
 
     // View and apply
-    input  frame_view_t   i_view,
-    input  logic          i_armed,
-    input  tick_t         i_apply_time,
-    output logic          o_apply_inserted,
-    output logic          o_close_inserted,
+    input  frame_view_t i_view,
+    input  logic        i_armed,
+    input  tick_t       i_apply_time,
+    output logic        o_apply_inserted,
+    output logic        o_close_inserted,
 
     // Sorter
-    output logic          o_out_valid,
-    input  logic          i_out_ready,
-    output stream_item_t  o_out,
+    output logic         o_out_valid,
+    input  logic         i_out_ready,
+    output stream_item_t o_out,
 
     output time_t         o_wmark,
     output stream_event_t o_event
@@ -55,105 +55,105 @@ module cbd_merge_root
   } item_flags_t;
 
   // References, as presented and as decided on
-  frame_view_t            view_a_r;
-  logic                   armed_a_r;
-  tick_t                  apply_a_r;
-  logic                   change_a_r;
-  frame_view_t            view_b_r;
-  logic                   armed_b_r;
-  time_t                  apply_point_b_r;
-  time_t                  close_point_b_r;
-  logic                   change_b_r;
-  logic                   change_c_r;
-  time_t                  limit_point;
+  frame_view_t                       view_a_r;
+  logic                              armed_a_r;
+  tick_t                             apply_a_r;
+  logic                              change_a_r;
+  frame_view_t                       view_b_r;
+  logic                              armed_b_r;
+  time_t                             apply_point_b_r;
+  time_t                             close_point_b_r;
+  logic                              change_b_r;
+  logic                              change_c_r;
+  time_t                             limit_point;
 
   // Input queue and compare stages
-  logic                   queue_rst_n;
-  logic                   in_valid;
-  logic                   in_pop;
-  logic [MERGE_ITEM_W-1:0] in_data;
-  logic [IN_COUNT_W-1:0]  in_count;
-  merge_item_t            in_item;
-  logic                   advance;
-  logic                   stage1_valid_r;
-  logic                   stage1_fresh_r;
-  merge_item_t            stage1_item_r;
-  logic                   stage2_valid_r;
-  logic                   stage2_fresh_r;
-  merge_item_t            stage2_item_r;
-  item_flags_t            stage2_flags;
+  logic                              queue_rst_n;
+  logic                              in_valid;
+  logic                              in_pop;
+  logic          [ MERGE_ITEM_W-1:0] in_data;
+  logic          [   IN_COUNT_W-1:0] in_count;
+  merge_item_t                       in_item;
+  logic                              advance;
+  logic                              stage1_valid_r;
+  logic                              stage1_fresh_r;
+  merge_item_t                       stage1_item_r;
+  logic                              stage2_valid_r;
+  logic                              stage2_fresh_r;
+  merge_item_t                       stage2_item_r;
+  item_flags_t                       stage2_flags;
 
   // Decision queue
-  merge_item_t            decide_item_r[DECIDE_DEPTH];
-  item_flags_t            decide_flags_r[DECIDE_DEPTH];
-  logic                   decide_fresh_r[DECIDE_DEPTH];
-  logic [1:0]             decide_count_r;
-  logic [1:0]             decide_age_r;
-  logic                   decide_space_r;
-  merge_item_t            decide_item_nxt[DECIDE_DEPTH];
-  item_flags_t            decide_flags_nxt[DECIDE_DEPTH];
-  logic                   decide_fresh_nxt[DECIDE_DEPTH];
-  logic [1:0]             decide_count_nxt;
-  logic                   decide_write;
-  merge_item_t            head;
-  item_flags_t            recheck_flags;
-  logic                   recheck_ok;
+  merge_item_t                       decide_item_r       [DECIDE_DEPTH];
+  item_flags_t                       decide_flags_r      [DECIDE_DEPTH];
+  logic                              decide_fresh_r      [DECIDE_DEPTH];
+  logic          [              1:0] decide_count_r;
+  logic          [              1:0] decide_age_r;
+  logic                              decide_space_r;
+  merge_item_t                       decide_item_nxt     [DECIDE_DEPTH];
+  item_flags_t                       decide_flags_nxt    [DECIDE_DEPTH];
+  logic                              decide_fresh_nxt    [DECIDE_DEPTH];
+  logic          [              1:0] decide_count_nxt;
+  logic                              decide_write;
+  merge_item_t                       head;
+  item_flags_t                       recheck_flags;
+  logic                              recheck_ok;
 
   // Reference compares
-  logic                   apply_before_limit;
-  logic                   close_before_apply;
-  logic                   wmark_before_apply;
-  logic                   wmark_before_close;
+  logic                              apply_before_limit;
+  logic                              close_before_apply;
+  logic                              wmark_before_apply;
+  logic                              wmark_before_close;
 
   // Decision
-  time_t                  wmark_r;
-  logic [LINK_W-1:0]      wmark_link_r;
-  time_t                  wmark_nxt;
-  logic [LINK_W-1:0]      wmark_link_nxt;
-  close_state_e           close_state_r;
-  close_state_e           close_state_nxt;
-  logic                   apply_done_r;
-  logic                   apply_done_nxt;
-  logic                   apply_published_r;
-  logic                   apply_published_nxt;
-  logic                   close_published_r;
-  logic                   close_published_nxt;
-  logic                   wmark_at_close;
-  logic                   close_stale_ok;
-  merge_key_t             close_key;
-  logic                   have;
-  merge_key_t             head_key;
-  merge_key_t             wmark_key;
-  merge_key_t             apply_key;
-  logic                   head_before_wmark;
-  logic                   fresh;
-  logic                   flags_ok;
-  item_flags_t            flags;
-  logic                   credit;
-  logic                   apply_pending;
-  logic                   close_open;
-  logic                   late_single;
-  logic                   consume;
-  logic                   late_event;
-  logic                   emit;
-  stream_item_t           emit_item;
+  time_t                             wmark_r;
+  logic          [       LINK_W-1:0] wmark_link_r;
+  time_t                             wmark_nxt;
+  logic          [       LINK_W-1:0] wmark_link_nxt;
+  close_state_e                      close_state_r;
+  close_state_e                      close_state_nxt;
+  logic                              apply_done_r;
+  logic                              apply_done_nxt;
+  logic                              apply_published_r;
+  logic                              apply_published_nxt;
+  logic                              close_published_r;
+  logic                              close_published_nxt;
+  logic                              wmark_at_close;
+  logic                              close_stale_ok;
+  merge_key_t                        close_key;
+  logic                              have;
+  merge_key_t                        head_key;
+  merge_key_t                        wmark_key;
+  merge_key_t                        apply_key;
+  logic                              head_before_wmark;
+  logic                              fresh;
+  logic                              flags_ok;
+  item_flags_t                       flags;
+  logic                              credit;
+  logic                              apply_pending;
+  logic                              close_open;
+  logic                              late_single;
+  logic                              consume;
+  logic                              late_event;
+  logic                              emit;
+  stream_item_t                      emit_item;
 
   // Frame slot and output
-  logic                   post1_emit_r;
-  logic                   post1_late_r;
-  stream_item_t           post1_item_r;
-  logic                   post2_emit_r;
-  logic                   post2_late_r;
-  stream_item_t           post2_item_r;
-  fslot_t                 slot;
-  stream_item_t           out_push_item;
-  logic                   out_ready;
-  logic                   out_valid;
-  logic [STREAM_ITEM_W-1:0] out_data;
-  logic [OUT_COUNT_W-1:0] out_count;
-  stream_event_t          event_r;
-  logic                   apply_inserted_r;
-  logic                   close_inserted_r;
+  logic                              post1_emit_r;
+  logic                              post1_late_r;
+  stream_item_t                      post1_item_r;
+  logic                              post2_emit_r;
+  logic                              post2_late_r;
+  stream_item_t                      post2_item_r;
+  fslot_t                            slot;
+  stream_item_t                      out_push_item;
+  logic                              out_ready;
+  logic                              out_valid;
+  logic          [STREAM_ITEM_W-1:0] out_data;
+  logic          [  OUT_COUNT_W-1:0] out_count;
+  stream_event_t                     event_r;
+  logic                              apply_inserted_r;
+  logic                              close_inserted_r;
 
   assign queue_rst_n = i_rst_n && !i_start;
 
@@ -175,8 +175,8 @@ module cbd_merge_root
       change_b_r <= 1'b1;
       change_c_r <= 1'b1;
     end else begin
-      armed_a_r  <= i_armed;
-      armed_b_r  <= armed_a_r;
+      armed_a_r <= i_armed;
+      armed_b_r <= armed_a_r;
       change_a_r <= i_view.release_limit != view_a_r.release_limit || i_view.mid != view_a_r.mid
           || i_view.closing != view_a_r.closing || i_view.running != view_a_r.running
           || i_armed != armed_a_r || i_apply_time != apply_a_r;
@@ -446,8 +446,9 @@ module cbd_merge_root
       late_event = 1'b1;
     end else if (head.kind == MERGE_BOUND && !key_before(wmark_key, head_key)) begin
       // W can already be past the close point of a stop that came late, so the close goes out
-      // here even though no item moves W.
-      if (close_open && close_stale_ok && wmark_at_close && credit) begin
+      // here even though no item moves W. The close point may lie far ahead of W here, where a
+      // key compare would wrap, so only the 56-bit compare of W two cycles ago decides.
+      if (close_open && close_stale_ok && !wmark_before_close && credit) begin
         emit            = 1'b1;
         emit_item.kind  = ITEM_CLOSE;
         close_state_nxt = CLOSE_SENT;
@@ -626,9 +627,12 @@ module cbd_merge_root
   assign o_close_inserted = close_inserted_r && i_rst_n;
 
 `ifndef SYNTHESIS
-  logic   checks_on_r;
-  time_t  last_out_wmark_r;
-  logic   last_out_valid_r;
+  logic  checks_on_r;
+  time_t wmark_q_r;
+  logic  wmark_back;
+  time_t last_out_wmark_r;
+  logic  last_out_valid_r;
+  logic  out_wmark_back;
 
   always_ff @(posedge i_clk) begin
     if (!queue_rst_n) begin
@@ -639,31 +643,38 @@ module cbd_merge_root
     end
   end
 
-  always_ff @(posedge i_clk) checks_on_r <= queue_rst_n;
+  always_ff @(posedge i_clk) begin
+    checks_on_r <= queue_rst_n;
+    wmark_q_r   <= wmark_r;
+  end
+
+  assign wmark_back     = time_before(wmark_r, wmark_q_r);
+  assign out_wmark_back = time_before(o_out.wmark, last_out_wmark_r);
 
   a_output_always_taken :
   assert property (@(posedge i_clk) disable iff (!queue_rst_n) post2_emit_r |-> out_ready);
 
   a_wmark_never_decreases :
-  assert property (@(posedge i_clk) disable iff (!queue_rst_n || !checks_on_r)
-      !time_before(wmark_r, $past(wmark_r)));
+  assert property (@(posedge i_clk) disable iff (!queue_rst_n || !checks_on_r) !wmark_back);
 
   a_stream_wmark_never_decreases :
   assert property (@(posedge i_clk) disable iff (!queue_rst_n)
-      o_out_valid && last_out_valid_r |-> !time_before(o_out.wmark, last_out_wmark_r));
+      o_out_valid && last_out_valid_r |-> !out_wmark_back);
 
   a_single_not_late :
   assert property (@(posedge i_clk) disable iff (!queue_rst_n)
-      emit && emit_item.kind == ITEM_SINGLE |-> !key_before(head_key, wmark_key));
+      emit && emit_item.kind == ITEM_SINGLE |-> !head_before_wmark);
 
   a_released_below_limit :
   assert property (@(posedge i_clk) disable iff (!queue_rst_n)
       emit && emit_item.kind == ITEM_SINGLE |-> flags_ok && flags.before_limit);
 
   a_decide_queue_in_range :
+  assert property (@(posedge i_clk) disable iff (!queue_rst_n) decide_count_r <= 2'(DECIDE_DEPTH));
+
+  a_decide_queue_no_overflow :
   assert property (@(posedge i_clk) disable iff (!queue_rst_n)
-      decide_count_r <= 2'(DECIDE_DEPTH) && !(decide_write && decide_count_r == 2'(DECIDE_DEPTH)
-      && !consume));
+      decide_write && !consume |-> decide_count_r < 2'(DECIDE_DEPTH));
 
   a_input_queue_in_range :
   assert property (@(posedge i_clk) disable iff (!queue_rst_n) in_count <= IN_COUNT_W'(IN_DEPTH));

@@ -1,4 +1,6 @@
--f rtl/cbd_common.f
+rtl/cbd_pkg.sv
+rtl/common/cbd_fifo.sv
+rtl/common/cbd_time_cmp.sv
 rtl/cbd_frame_slot.sv
 rtl/cbd_merge_pkg.sv
 rtl/cbd_merge_leaf.sv

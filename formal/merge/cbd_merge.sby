@@ -1,0 +1,53 @@
+# Watermark merge at four links, bounded model checks of depth 20 on a time base narrowed to 16 bits
+# Run from the repository root: sby -f formal/merge/cbd_merge.sby
+#   order    singles leave in key order and W never decreases (output always ready)
+#   count    no single is made up or released twice (output stalls allowed)
+#   release  once o_wmark passes a single its leaf has taken, its late event leaves within 18
+#            cycles (leaf latency 12 plus 6), with the output ready and nothing held
+
+[tasks]
+order
+count
+release
+
+[options]
+mode bmc
+depth 20
+
+[engines]
+order: abc bmc3
+count: smtbmc yices
+release: abc bmc3
+
+[script]
+order: read_slang -DSYNTHESIS -DFORMAL -DORDER_TASK -f cbd_merge_formal.f --top formal_cbd_merge
+count: read_slang -DSYNTHESIS -DFORMAL -DCOUNT_TASK -f cbd_merge_formal.f --top formal_cbd_merge
+release: read_slang -DSYNTHESIS -DFORMAL -DRELEASE_TASK -f cbd_merge_formal.f --top formal_cbd_merge
+prep -top formal_cbd_merge
+memory_map
+flatten
+opt_clean
+
+[files]
+formal/merge/cbd_pkg_narrow.sv
+rtl/common/cbd_fifo.sv
+rtl/common/cbd_time_cmp.sv
+rtl/cbd_frame_slot.sv
+rtl/cbd_merge_pkg.sv
+rtl/cbd_merge_leaf.sv
+rtl/cbd_merge_node.sv
+rtl/cbd_merge_root.sv
+rtl/cbd_merge.sv
+formal/merge/formal_cbd_merge.sv
+
+[file cbd_merge_formal.f]
+cbd_pkg_narrow.sv
+cbd_fifo.sv
+cbd_time_cmp.sv
+cbd_frame_slot.sv
+cbd_merge_pkg.sv
+cbd_merge_leaf.sv
+cbd_merge_node.sv
+cbd_merge_root.sv
+cbd_merge.sv
+formal_cbd_merge.sv
