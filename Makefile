@@ -14,7 +14,9 @@ SBY ?= sby
 RUMUR ?= rumur
 CC ?= cc
 LINT_WAIVERS ?= rtl/lint_waivers.vlt
-FORMAL_DIR ?= dv/formal
+FORMAL_DIR ?= formal
+FORMAL_JOBS ?= $(NPROC)
+FORMAL_TIMEOUT ?= 3600
 MODEL_DIR ?= dv/murphi
 TEST_ARGS ?=
 MUTANT_ARGS ?=
@@ -52,13 +54,39 @@ $(ELAB_TARGETS): elab-%: top-present
 	    -p "read_slang -f rtl/cbd_$*.f --top $(TOP); hierarchy -check -top $(TOP); script syn/elab.ys" \
 	  || { echo "FAIL elab $*"; exit 1; }
 
-# Every proof must pass, an undecided one fails
+# Proofs run from the repository root, every task in its own folder, and anything but a pass fails
 formal:
-	@proofs=$$(ls $(FORMAL_DIR)/*.sby 2>/dev/null) || { echo "FAIL no proofs in $(FORMAL_DIR)"; exit 1; }; \
-	mkdir -p $(BUILD_DIR)/formal; \
+	@proofs=$$(ls $(FORMAL_DIR)/*/*.sby 2>/dev/null) || { echo "FAIL no proofs in $(FORMAL_DIR)"; exit 1; }; \
+	runs=(); \
 	for proof in $$proofs; do \
-	  $(SBY) -f -d $(BUILD_DIR)/formal/$$(basename $$proof .sby) $$proof; \
-	done
+	  name=$$(basename $$proof .sby); \
+	  tasks=$$($(SBY) --dumptasks $$proof) || { echo "FAIL $$name cannot be read"; exit 1; }; \
+	  mkdir -p $(BUILD_DIR)/formal/$$name; \
+	  if [ -z "$$tasks" ]; then runs+=("$$proof $$name -"); fi; \
+	  for task in $$tasks; do runs+=("$$proof $$name/$$task $$task"); done; \
+	done; \
+	for run in "$${runs[@]}"; do \
+	  read -r proof label task <<< "$$run"; \
+	  dir=$(BUILD_DIR)/formal/$$label; \
+	  while [ $$(jobs -rp | wc -l) -ge $(FORMAL_JOBS) ]; do wait -n || true; done; \
+	  ( rc=0; timeout $(FORMAL_TIMEOUT) $(SBY) -f -d $$dir $$proof $${task/#-/} > $$dir.log 2>&1 || rc=$$?; \
+	    echo $$rc > $$dir.rc ) & \
+	done; \
+	wait || true; \
+	failed=0; \
+	for run in "$${runs[@]}"; do \
+	  read -r proof label task <<< "$$run"; \
+	  dir=$(BUILD_DIR)/formal/$$label; \
+	  read -r result _ 2>/dev/null < $$dir/status || result=ERROR; \
+	  seconds=$$(sed -n 's/.*summary: Elapsed clock time.*(\([0-9]*\)).*/\1/p' $$dir.log | tail -n 1); \
+	  [ "$$(cat $$dir.rc)" != 124 ] || result=TIMEOUT; \
+	  mode=$$(awk '$$1 == "mode" { print $$2 }' $$dir/config.sby 2>/dev/null); \
+	  depth=$$(awk '$$1 == "depth" { print $$2 }' $$dir/config.sby 2>/dev/null); \
+	  [ "$$mode" != prove ] || [ "$$result" != PASS ] || depth=unbounded; \
+	  echo "$$result $$label: $${mode:-?} depth $${depth:-20}, $${seconds:-?} s, log in $$dir.log"; \
+	  [ "$$result" = PASS ] || failed=$$((failed + 1)); \
+	done; \
+	[ $$failed = 0 ] || { echo "FAIL $$failed of $${#runs[@]} proofs"; exit 1; }
 
 # Murphi models, outside CI
 model:

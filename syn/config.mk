@@ -37,6 +37,9 @@ export VERILOG_DEFINES = -D CBD_ASAP7_MACROS
 # Adders go through yosys and abc
 export ADDER_MAP_FILE =
 
+# The speed script takes up to an hour of abc on the counter banks, the area script minutes.
+export ABC_AREA ?= 1
+
 # RAM macros that the wrappers can pick
 CBD_MACROS = fakeram7_64x21 fakeram7_64x25 fakeram7_64x28 fakeram7_64x256 fakeram7_128x64 \
   fakeram7_256x32 fakeram7_256x34 fakeram7_256x256 fakeram7_2048x39 \

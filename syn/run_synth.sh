@@ -32,5 +32,12 @@ for report in synth_stat.txt synth_timing.rpt synth_summary.txt; do
   [[ -s $reports/$report ]] || fail "no $report" "$work/timing.log"
 done
 grep -q "slack" "$reports/synth_timing.rpt" || fail "no slack in synth_timing.rpt" "$work/timing.log"
+[[ -f $reports/synth_check_setup.rpt && ! -s $reports/synth_check_setup.rpt ]] ||
+  fail "constraint problems" "$reports/synth_check_setup.rpt"
 
-echo "$run $top $build $(cat "$reports/synth_summary.txt")" | tee "$work/summary.txt"
+summary=$(cat "$reports/synth_summary.txt")
+echo "$run $top $build $summary minutes $((SECONDS / 60))" | tee "$work/summary.txt"
+
+slack=$(sed -E 's/.* wns_ps (-?[0-9.]+) .*/\1/' <<<"$summary")
+[[ $slack =~ ^-?[0-9.]+$ ]] || fail "unreadable summary" "$reports/synth_summary.txt"
+[[ $slack != -* ]] || fail "negative setup slack $slack ps" "$reports/synth_timing.rpt"

@@ -1,0 +1,138 @@
+# Every single accepted at a link port ends in exactly one outcome, in exactly one frame. The chain task
+# runs ingress, merge and sorter together, the other tasks one unit each, deeper. All keep their times
+# within 2^15 ticks so that the solver gets past the 56-bit arithmetic.
+# Run from the repository root: sby -f formal/conservation/cbd_conservation.sby <task>
+#
+# chain          at most one outcome per single, stage by stage, outcome codes, close handshake
+# sorter         at most one outcome per single, with the slot it came with
+# sorter_marker  a close marker leaves the sorter after the outcomes of every single ahead of it
+# merge          at most one release or late event per single, slot of its own frame when in range
+# ingress        every single, order drop and dead-tick event matched one for one, in order
+# *_reach        the outcomes and markers those checks talk about do occur within the same depth
+
+[tasks]
+chain chain_cut
+sorter sorter_cut
+sorter_marker
+merge merge_cut
+ingress ingress_cut bitwuzla
+chain_reach chain_cut bitwuzla
+sorter_reach sorter_cut
+merge_reach merge_cut
+ingress_reach ingress_cut bitwuzla
+
+[options]
+chain: mode bmc
+chain: depth 15
+sorter: mode bmc
+sorter: depth 14
+sorter_marker: mode bmc
+sorter_marker: depth 14
+merge: mode bmc
+merge: depth 18
+ingress: mode bmc
+ingress: depth 16
+chain_reach: mode cover
+chain_reach: depth 15
+sorter_reach: mode cover
+sorter_reach: depth 14
+merge_reach: mode cover
+merge_reach: depth 18
+ingress_reach: mode cover
+ingress_reach: depth 16
+
+[engines]
+~bitwuzla: smtbmc yices
+bitwuzla: smtbmc bitwuzla
+
+[script]
+chain_cut: read_slang -DFORMAL -G IN_ORDER=0 -G TICK_SPAN_W=15 -G FRAME_CHECKS=0 -f chain.f --top formal_cbd_conservation
+sorter_cut: read_slang -DFORMAL -G TICK_SPAN_W=15 -G MARKER_CHECK=0 -f sorter.f --top formal_cbd_conservation_sorter
+sorter_marker: read_slang -DFORMAL -G TICK_SPAN_W=15 -f sorter.f --top formal_cbd_conservation_sorter
+merge_cut: read_slang -DFORMAL -G TICK_SPAN_W=15 -f merge.f --top formal_cbd_conservation_merge
+ingress_cut: read_slang -DFORMAL -G TICK_SPAN_W=15 -f ingress.f --top formal_cbd_conservation_ingress
+prep -auto-top
+
+[files]
+rtl/cbd_pkg.sv
+rtl/cbd_merge_pkg.sv
+rtl/cbd_sorter_pkg.sv
+rtl/common/cbd_ram_1r1w.sv
+rtl/common/cbd_fifo.sv
+rtl/common/cbd_skid.sv
+rtl/common/cbd_time_cmp.sv
+rtl/cbd_frame_slot.sv
+rtl/cbd_link_ingress.sv
+rtl/cbd_merge_leaf.sv
+rtl/cbd_merge_node.sv
+rtl/cbd_merge_root.sv
+rtl/cbd_merge.sv
+rtl/cbd_sorter_qual.sv
+rtl/cbd_sorter_window.sv
+rtl/cbd_sorter_delay_line.sv
+rtl/cbd_sorter_records.sv
+rtl/cbd_sorter_stats.sv
+rtl/cbd_sorter.sv
+formal/conservation/formal_cbd_conservation_pkg.sv
+formal/conservation/formal_cbd_frame_view.sv
+formal/conservation/formal_cbd_link_words.sv
+formal/conservation/formal_cbd_conservation.sv
+formal/conservation/formal_cbd_conservation_sorter.sv
+formal/conservation/formal_cbd_conservation_merge.sv
+formal/conservation/formal_cbd_conservation_ingress.sv
+
+[file common.f]
+cbd_pkg.sv
+cbd_ram_1r1w.sv
+cbd_fifo.sv
+cbd_skid.sv
+cbd_time_cmp.sv
+cbd_frame_slot.sv
+formal_cbd_conservation_pkg.sv
+formal_cbd_frame_view.sv
+
+[file chain.f]
+-f common.f
+cbd_merge_pkg.sv
+cbd_sorter_pkg.sv
+formal_cbd_link_words.sv
+cbd_link_ingress.sv
+cbd_merge_leaf.sv
+cbd_merge_node.sv
+cbd_merge_root.sv
+cbd_merge.sv
+cbd_sorter_qual.sv
+cbd_sorter_window.sv
+cbd_sorter_delay_line.sv
+cbd_sorter_records.sv
+cbd_sorter_stats.sv
+cbd_sorter.sv
+formal_cbd_conservation.sv
+
+[file sorter.f]
+cbd_pkg.sv
+cbd_sorter_pkg.sv
+cbd_ram_1r1w.sv
+cbd_skid.sv
+cbd_sorter_qual.sv
+cbd_sorter_window.sv
+cbd_sorter_delay_line.sv
+cbd_sorter_records.sv
+cbd_sorter_stats.sv
+cbd_sorter.sv
+formal_cbd_conservation_sorter.sv
+
+[file merge.f]
+-f common.f
+cbd_merge_pkg.sv
+cbd_merge_leaf.sv
+cbd_merge_node.sv
+cbd_merge_root.sv
+cbd_merge.sv
+formal_cbd_conservation_merge.sv
+
+[file ingress.f]
+-f common.f
+formal_cbd_link_words.sv
+cbd_link_ingress.sv
+formal_cbd_conservation_ingress.sv

@@ -1,0 +1,392 @@
+// Conservation through one link ingress. The checker works out from the specification which words
+// are taken in order and which are dropped, and follows the expected singles, order drops and ASIC
+// dead ticks in queues, so every output is matched one for one.
+module formal_cbd_conservation_ingress
+  import cbd_pkg::*;
+  import formal_cbd_conservation_pkg::*;
+#(
+    parameter int LINK_ID = 2,
+    parameter bit IN_ORDER = 1'b0,
+    parameter int WORDS_MAX = 6,
+    parameter int OFFSET_W = 18,
+    parameter int QUIET_CYCLES = 32,
+    parameter logic [FRAME_LEN_W-1:0] LENGTH_MIN = 40'd512,
+    parameter int TICK_SPAN_W = 0
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Run control, view timing and the merge side
+    input logic       i_start_go,
+    input logic       i_view_go,
+    input logic [1:0] i_close_lag,
+    input logic       i_close_go,
+    input logic       i_marker_go,
+    input logic       i_item_ready,
+
+    // Link words
+    input logic                      i_word_valid,
+    input word_kind_e                i_word_kind,
+    input logic       [OFFSET_W-1:0] i_word_offset,
+    input logic       [        61:0] i_word_payload,
+
+    // Settings, held for the run
+    input logic                                  i_enable,
+    input tick_t                                 i_now_init,
+    input tick_t                                 i_frame_start,
+    input logic  [SILENT_W-1:0]                  i_silent_timeout,
+    input logic  [         3:0][FRAME_LEN_W-1:0] i_length
+);
+
+  localparam int AGE_W = $clog2(QUIET_CYCLES + 1);
+  localparam int QUEUE_W = $clog2(WORDS_MAX + 1);
+
+  // Drops for a full FIFO cannot happen with this few words
+  if (WORDS_MAX >= 64) begin : g_words_check
+    $error("formal_cbd_conservation_ingress: WORDS_MAX must stay below the FIFO depth");
+  end
+
+  logic initial_r = 1'b1;
+  logic rst_q;
+  logic checks_on;
+  logic enable_q;
+  tick_t now_init_q;
+  tick_t frame_start_q;
+  logic [SILENT_W-1:0] silent_timeout_q;
+  logic [3:0][FRAME_LEN_W-1:0] length_q;
+
+  always_ff @(posedge i_clk) begin
+    initial_r        <= 1'b0;
+    rst_q            <= i_rst_n;
+    enable_q         <= i_enable;
+    now_init_q       <= i_now_init;
+    frame_start_q    <= i_frame_start;
+    silent_timeout_q <= i_silent_timeout;
+    length_q         <= i_length;
+  end
+
+  assign checks_on = i_rst_n && !initial_r;
+
+`ifdef FORMAL
+  always @(posedge i_clk) begin
+    assume (i_rst_n == !initial_r);
+  end
+`endif
+
+  logic settings_legal;
+
+  always_comb begin
+    settings_legal = 32'(i_silent_timeout) >= SILENT_TIMEOUT_MIN;
+    for (int f = 0; f < NUM_FRAMES; f++) begin
+      settings_legal &= i_length[f] >= LENGTH_MIN && i_length[f] <= FRAME_LEN_MAX;
+    end
+    if (TICK_SPAN_W != 0) begin
+      settings_legal &= i_now_init >= tick_t'(1 << (TICK_SPAN_W - 3)) &&
+          i_now_init < tick_t'(1 << (TICK_SPAN_W - 2)) &&
+          i_frame_start < tick_t'(1 << (TICK_SPAN_W - 1));
+      for (int f = 0; f < NUM_FRAMES; f++) begin
+        settings_legal &= i_length[f] < FRAME_LEN_W'(1 << (TICK_SPAN_W - 3));
+      end
+    end
+  end
+
+  as_settings_held :
+  assume property (@(posedge i_clk) !(i_rst_n && rst_q) ||
+      (i_enable == enable_q && i_now_init == now_init_q && i_frame_start == frame_start_q &&
+       i_silent_timeout == silent_timeout_q && i_length == length_q));
+  as_settings_legal :
+  assume property (@(posedge i_clk) settings_legal);
+
+  // Time base and run control
+  logic  start;
+  logic  started_r;
+  logic  run_r;
+  tick_t now_r;
+
+  assign start = i_rst_n && i_start_go && !started_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      now_r     <= i_now_init;
+      started_r <= 1'b0;
+      run_r     <= 1'b0;
+    end else begin
+      now_r <= now_r + TICK_W'(1);
+      if (start) begin
+        started_r <= 1'b1;
+      end
+      run_r <= run_r || start;
+    end
+  end
+
+  // Frame boundaries and the accountant stand-in, with the close marker and its way through the rest
+  // of the chain left free
+  bounds_t                   bound;
+  frame_view_t               view;
+  logic        [FRAME_W-1:0] frame_r;
+  logic                      flushing;
+  logic                      close_pending;
+  logic                      close_inserted;
+  logic                      close_marker;
+  logic                      close_idle;
+
+  assign bound = frame_bounds(i_frame_start, i_length);
+
+  assign close_inserted = i_close_go && close_idle;
+  assign close_marker = i_marker_go && close_pending;
+
+  formal_cbd_frame_view u_view (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_started       (started_r),
+      .i_view_go       (i_view_go),
+      .i_close_lag     (i_close_lag),
+      .i_close_inserted(close_inserted),
+      .i_close_marker  (close_marker),
+      .i_now           (now_r),
+      .i_bound         (bound),
+      .o_view          (view),
+      .o_frame         (frame_r),
+      .o_close_idle    (close_idle),
+      .o_close_pending (close_pending),
+      .o_flushing      (flushing),
+      .o_advance       (),
+      .o_frame_open    (),
+      .o_close_order_ok()
+  );
+
+  // Link words
+  logic              tvalid;
+  logic              tready;
+  logic       [63:0] tdata;
+  logic              take;
+  word_kind_e        word_kind;
+  time_t             word_time;
+  logic              epoch_good;
+
+  formal_cbd_link_words #(
+      .IN_ORDER (IN_ORDER),
+      .WORDS_MAX(WORDS_MAX),
+      .OFFSET_W (OFFSET_W)
+  ) u_words (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_now       (now_r),
+      .i_lateness  ('0),
+      .i_valid     (i_word_valid),
+      .i_kind      (i_word_kind),
+      .i_offset    (i_word_offset),
+      .i_payload   (i_word_payload),
+      .o_tvalid    (tvalid),
+      .i_tready    (tready),
+      .o_tdata     (tdata),
+      .o_take      (take),
+      .o_kind      (word_kind),
+      .o_time      (word_time),
+      .o_epoch_good(epoch_good)
+  );
+
+  // Ingress under proof
+  logic        item_valid;
+  link_item_t  item;
+  lane_event_t lane;
+
+  cbd_link_ingress #(
+      .LINK_ID(LINK_ID)
+  ) u_ingress (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_tvalid        (tvalid),
+      .o_tready        (tready),
+      .i_tdata         (tdata),
+      .i_run           (run_r),
+      .i_start         (start),
+      .i_enable        (i_enable),
+      .i_now           (now_r),
+      .i_silent_timeout(i_silent_timeout),
+      .i_view          (view),
+      .o_item_valid    (item_valid),
+      .i_item_ready    (i_item_ready),
+      .o_item          (item),
+      .o_silent        (),
+      .o_lane          (lane),
+      .o_malformed     ()
+  );
+
+  // Expected outputs. A single or heartbeat earlier than the last one taken in order is an order
+  // error, which drops a single and only counts a heartbeat as malformed.
+  time_t last_time_r;
+  logic has_time_r;
+  logic in_order;
+  logic single_kept;
+  logic single_dropped;
+  logic heartbeat_kept;
+  single_t word_single;
+
+  assign in_order = !has_time_r || !time_before(word_time, last_time_r);
+  assign single_kept = take && word_kind == WORD_SINGLE && in_order;
+  assign single_dropped = take && word_kind == WORD_SINGLE && !in_order;
+  assign heartbeat_kept = take && word_kind == WORD_HEARTBEAT && in_order;
+
+  always_comb begin
+    word_single           = '0;
+    word_single.timestamp = word_time;
+    word_single.module_id = LINK_W'(LINK_ID);
+    word_single.pileup    = tdata[61];
+    word_single.crystal   = tdata[60:50];
+    word_single.energy    = tdata[49:40];
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      last_time_r <= '0;
+      has_time_r  <= 1'b0;
+    end else if (single_kept || heartbeat_kept) begin
+      last_time_r <= word_time;
+      has_time_r  <= 1'b1;
+    end
+  end
+
+  single_t [WORDS_MAX-1:0]             single_queue_r;
+  logic    [WORDS_MAX-1:0][       2:0] drop_queue_r;
+  logic    [WORDS_MAX-1:0][DEAD_W-1:0] dead_queue_r;
+  logic    [WORDS_MAX-1:0][       2:0] dead_frame_queue_r;
+  logic    [  QUEUE_W-1:0]             single_count_r;
+  logic    [  QUEUE_W-1:0]             drop_count_r;
+  logic    [  QUEUE_W-1:0]             dead_count_r;
+  logic                                single_out;
+  logic                                drop_out;
+  logic                                dead_out;
+
+  assign single_out = item_valid && i_item_ready && item.is_single;
+  assign drop_out   = lane.drop_valid;
+  assign dead_out   = lane.dead_valid;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      single_queue_r     <= '0;
+      drop_queue_r       <= '0;
+      dead_queue_r       <= '0;
+      dead_frame_queue_r <= '0;
+      single_count_r     <= '0;
+      drop_count_r       <= '0;
+      dead_count_r       <= '0;
+    end else begin
+      // Singles in order of arrival
+      if (single_out) begin
+        for (int entry = 0; entry < WORDS_MAX - 1; entry++) begin
+          single_queue_r[entry] <= single_queue_r[entry+1];
+        end
+      end
+      if (single_kept) begin
+        single_queue_r[single_count_r-QUEUE_W'(single_out)] <= word_single;
+      end
+      single_count_r <= single_count_r + QUEUE_W'(single_kept) - QUEUE_W'(single_out && single_count_r != '0);
+
+      // Order drops by frame of the dropped single
+      if (drop_out) begin
+        for (int entry = 0; entry < WORDS_MAX - 1; entry++) begin
+          drop_queue_r[entry] <= drop_queue_r[entry+1];
+        end
+      end
+      if (single_dropped) begin
+        drop_queue_r[drop_count_r-QUEUE_W'(drop_out)] <= frame_of(word_time, bound);
+      end
+      drop_count_r <= drop_count_r + QUEUE_W'(single_dropped) - QUEUE_W'(drop_out && drop_count_r != '0);
+
+      // Dead ticks of heartbeats taken in order
+      if (dead_out) begin
+        for (int entry = 0; entry < WORDS_MAX - 1; entry++) begin
+          dead_queue_r[entry]       <= dead_queue_r[entry+1];
+          dead_frame_queue_r[entry] <= dead_frame_queue_r[entry+1];
+        end
+      end
+      if (heartbeat_kept) begin
+        dead_queue_r[dead_count_r-QUEUE_W'(dead_out)]       <= tdata[61:40];
+        dead_frame_queue_r[dead_count_r-QUEUE_W'(dead_out)] <= frame_of(word_time, bound);
+      end
+      dead_count_r <= dead_count_r + QUEUE_W'(heartbeat_kept) - QUEUE_W'(dead_out && dead_count_r != '0);
+    end
+  end
+
+  // Output order, by time
+  time_t out_time_r;
+  logic  out_seen_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      out_time_r <= '0;
+      out_seen_r <= 1'b0;
+    end else if (item_valid && i_item_ready) begin
+      out_time_r <= item.single.timestamp;
+      out_seen_r <= 1'b1;
+    end
+  end
+
+  // Drained: no word for QUIET_CYCLES cycles, and the merge side ready all that time
+  logic [AGE_W-1:0] quiet_age_r;
+  logic             drained;
+
+  assign drained = quiet_age_r == AGE_W'(QUIET_CYCLES);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      quiet_age_r <= '0;
+    end else if (take || !i_item_ready) begin
+      quiet_age_r <= '0;
+    end else if (quiet_age_r != AGE_W'(QUIET_CYCLES)) begin
+      quiet_age_r <= quiet_age_r + AGE_W'(1);
+    end
+  end
+
+  // Checks
+  logic single_ok;
+  logic drop_ok;
+  logic dead_ok;
+  logic order_ok;
+  logic complete_ok;
+  logic flush_ok;
+
+  function automatic logic slot_fits(fslot_t slot, logic [2:0] frame, logic [FRAME_W-1:0] oldest);
+    return slot.range ||
+        (frame < 3'(NUM_FRAMES) && landing_frame(slot.bank, oldest) == frame[FRAME_W-1:0]);
+  endfunction
+
+  assign single_ok = !single_out || (single_count_r != '0 && item.single == single_queue_r[0]);
+  assign drop_ok = !drop_out || (drop_count_r != '0 && lane.drop_outcome == CNT_ORDER && slot_fits(
+      lane.drop_slot, drop_queue_r[0], frame_r
+  ));
+  assign dead_ok = !dead_out || (dead_count_r != '0 && lane.dead_ticks == dead_queue_r[0] &&
+      slot_fits(
+      lane.dead_slot, dead_frame_queue_r[0], frame_r
+  ));
+  assign order_ok = !(item_valid && i_item_ready && out_seen_r) || !time_before(
+      item.single.timestamp, out_time_r
+  );
+  assign complete_ok = !drained || (single_count_r == '0 && drop_count_r == '0 && dead_count_r == '0);
+  assign flush_ok = !flushing || !((drop_out && lane.drop_slot.bank == frame_r[0]) ||
+      (dead_out && lane.dead_slot.bank == frame_r[0]));
+
+`ifdef FORMAL
+  a_single :
+  assert property (@(posedge i_clk) !checks_on || single_ok);
+  a_drop :
+  assert property (@(posedge i_clk) !checks_on || drop_ok);
+  a_dead :
+  assert property (@(posedge i_clk) !checks_on || dead_ok);
+  a_order :
+  assert property (@(posedge i_clk) !checks_on || order_ok);
+  a_complete :
+  assert property (@(posedge i_clk) !checks_on || complete_ok);
+  a_flush :
+  assert property (@(posedge i_clk) !checks_on || flush_ok);
+
+  c_single :
+  cover property (@(posedge i_clk) checks_on && single_out && !single_queue_r[0].pileup);
+  c_drop :
+  cover property (@(posedge i_clk) checks_on && drop_out && !lane.drop_slot.range);
+  c_dead :
+  cover property (@(posedge i_clk) checks_on && dead_out);
+`endif
+
+endmodule

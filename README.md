@@ -104,5 +104,10 @@ Each line is a missed target, a failing test or a feature not yet built.
 8. The decision latency is measured by matching the k-th decision of a module with its k-th arrival,
    which is a lower bound on the worst single.
 9. Not built yet: `make coverage`, `make pnr` and the gate-level test of the synthesized netlist.
-10. Heartbeats take FIFO entries, so `SILENT_TIMEOUT` must be short enough (1,024 cycles at 8 Mcps) that
+10. The conservation checks in simulation (`formal_sim`, `formal_sim_any_order`) are known-failing: the
+    check that every single of a frame is decided before its close marker leaves the sorter fires. The
+    conservation proof of `make formal` has not been run to a result.
+11. The merge proofs run on a narrowed copy of the package (`formal/merge/cbd_pkg_narrow.sv`, 16-bit
+    times), because no engine passed step 15 in five minutes at full width.
+12. Heartbeats take FIFO entries, so `SILENT_TIMEOUT` must be short enough (1,024 cycles at 8 Mcps) that
     the other FIFOs do not fill while a quiet link is not yet silent.
