@@ -109,5 +109,9 @@ Each line is a missed target, a failing test or a feature not yet built.
     conservation proof of `make formal` has not been run to a result.
 11. The merge proofs run on a narrowed copy of the package (`formal/merge/cbd_pkg_narrow.sv`, 16-bit
     times), because no engine passed step 15 in five minutes at full width.
-12. Heartbeats take FIFO entries, so `SILENT_TIMEOUT` must be short enough (1,024 cycles at 8 Mcps) that
+12. Mutants: 9 of the 30 rows were run (`make mutants` on M001, M002, M003, M006, M011, M016, M017, M020,
+    M025). 7 were killed and 2 survived and still need a test: M001 (DMA ring full flag held clear) and
+    M006 (TREADY raised outside a run, not caught by `order_malformed`). The other 21 rows were not run,
+    and `make mutants` is not yet part of CI.
+13. Heartbeats take FIFO entries, so `SILENT_TIMEOUT` must be short enough (1,024 cycles at 8 Mcps) that
     the other FIFOs do not fill while a quiet link is not yet silent.
