@@ -10,6 +10,8 @@ CBD_BUILD ?= large
 # Build sizes
 ifeq ($(CBD_BUILD),small)
   CBD_SIZES = NUM_LINKS 8 WINDOW_DEPTH 16 DELAY_DEPTH 64
+else ifeq ($(CBD_BUILD),reduced)
+  CBD_SIZES = NUM_LINKS 4 WINDOW_DEPTH 4 DELAY_DEPTH 16
 else ifeq ($(CBD_BUILD),large)
   CBD_SIZES = NUM_LINKS 32 WINDOW_DEPTH 32 DELAY_DEPTH 128
 else
@@ -37,7 +39,7 @@ export VERILOG_DEFINES = -D CBD_ASAP7_MACROS
 # Adders go through yosys and abc
 export ADDER_MAP_FILE =
 
-# The speed script takes up to an hour of abc on the counter banks, the area script minutes.
+# The speed script spends half an hour of abc on a counter bank, the area script a few minutes.
 export ABC_AREA ?= 1
 
 # RAM macros that the wrappers can pick

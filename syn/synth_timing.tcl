@@ -20,18 +20,18 @@ report_checks -corner WC -path_delay max -group_path_count 20 -endpoint_path_cou
 
 # Cells and area
 set block [ord::get_db_block]
-set microns_per_dbu [expr {1.0 / [$block getDbUnitsPerMicron]}]
 set cells 0
 set macros 0
-set area 0.0
+set area_dbu 0.0
 foreach inst [$block getInsts] {
   set master [$inst getMaster]
   incr cells
   if { [$master isBlock] } {
     incr macros
   }
-  set area [expr {$area + [$master getWidth] * [$master getHeight] * $microns_per_dbu * $microns_per_dbu}]
+  set area_dbu [expr {$area_dbu + double([$master getWidth]) * [$master getHeight]}]
 }
+set area [expr {$area_dbu / pow([$block getDbUnitsPerMicron], 2)}]
 
 # Worst setup path overall and between registers
 proc worst_path { args } {
