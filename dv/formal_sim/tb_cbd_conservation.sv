@@ -1,6 +1,4 @@
-// Random legal runs through the conservation proof wrappers, with their checks bound in as concurrent
-// assertions. The chain wrapper runs ingress, merge and sorter together, and the three stage wrappers
-// run next to it on their own stimulus.
+// Random legal runs through the conservation wrappers, with their checks bound in as assertions
 module tb_cbd_conservation;
   import cbd_pkg::*;
 

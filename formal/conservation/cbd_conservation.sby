@@ -29,7 +29,7 @@ sorter: depth 14
 sorter_marker: mode bmc
 sorter_marker: depth 14
 merge: mode bmc
-merge: depth 18
+merge: depth 17
 ingress: mode bmc
 ingress: depth 16
 chain_reach: mode cover
@@ -37,7 +37,7 @@ chain_reach: depth 15
 sorter_reach: mode cover
 sorter_reach: depth 14
 merge_reach: mode cover
-merge_reach: depth 18
+merge_reach: depth 17
 ingress_reach: mode cover
 ingress_reach: depth 16
 

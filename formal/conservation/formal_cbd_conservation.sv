@@ -1,7 +1,4 @@
-// Conservation of singles from the link ports through ingress, merge and sorter to the outcome ports.
-// Link words are built from free inputs so that they keep the link contract, and a stand-in for the
-// accountant publishes a legal frame view that follows the close handshake. Plain counters follow every
-// single per module and per frame, and the checks compare them with the outcome events.
+// Conservation of singles through ingress, merge and sorter, from the link ports to the outcome ports
 module formal_cbd_conservation
   import cbd_pkg::*;
   import formal_cbd_conservation_pkg::*;

@@ -1,6 +1,4 @@
-// Conservation through one link ingress. The checker works out from the specification which words
-// are taken in order and which are dropped, and follows the expected singles, order drops and ASIC
-// dead ticks in queues, so every output is matched one for one.
+// Conservation through one link ingress, every output matched one for one
 module formal_cbd_conservation_ingress
   import cbd_pkg::*;
   import formal_cbd_conservation_pkg::*;

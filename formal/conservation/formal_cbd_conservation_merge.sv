@@ -1,6 +1,4 @@
-// Conservation through the merge alone. Each leaf is fed as its ingress would feed it (items in time
-// order per link, no item while silent), the sorter side takes items at will, and the accountant
-// stand-in answers the close marker once the marker has left the merge.
+// Conservation through the merge alone, fed the way the ingress units feed it
 module formal_cbd_conservation_merge
   import cbd_pkg::*;
   import formal_cbd_conservation_pkg::*;

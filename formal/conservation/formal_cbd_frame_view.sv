@@ -1,7 +1,4 @@
-// Stand-in for the accountant's frame sequencer, as free as the close handshake allows. The view is
-// published some cycles after start, closing shows 1 to 4 cycles after the close marker is inserted,
-// the closing bank is flushed EVENT_DRAIN_CYCLES after the marker leaves the sorter, and the view
-// advances at any later cycle, at most twice.
+// Stand-in for the accountant's frame sequencer, as free as the close handshake allows
 module formal_cbd_frame_view
   import cbd_pkg::*;
   import formal_cbd_conservation_pkg::*;
@@ -43,6 +40,8 @@ module formal_cbd_frame_view
   logic         [  LAG_W-1:0] lag_r;
   logic         [DRAIN_W-1:0] drain_r;
 
+  // Closing shows 1 to 4 cycles after the marker is inserted, the closing bank is flushed
+  // EVENT_DRAIN_CYCLES after the sorter lets the marker out, and the view advances at any later cycle.
   assign o_advance = close_state_r == CLOSE_FLUSH && i_view_go &&
       frame_r < FRAME_W'(NUM_FRAMES - 2);
 

@@ -1,6 +1,4 @@
-// Words of one detector link built from free inputs. Every word time lies within the offset range of
-// local time, so the nearest-epoch extension gives it back exactly, and a word in a new epoch after the
-// first epoch word is sent as the epoch word first. With IN_ORDER the link also keeps the contract.
+// Words of one detector link, built from free inputs
 module formal_cbd_link_words
   import cbd_pkg::*;
   import formal_cbd_conservation_pkg::*;
@@ -38,6 +36,8 @@ module formal_cbd_link_words
   logic  [EPOCH_W-1:0] epoch_r;
   logic                epoch_due;
 
+  // Word times stay close to local time, so the nearest-epoch extension gives them back exactly. Under
+  // the contract a word is also never earlier than the previous one or than the lateness bound.
   always_comb begin
     o_time = {i_now, SUBTICK_W'(0)} + TIME_W'($signed(i_offset));
     if (IN_ORDER) begin
