@@ -158,8 +158,8 @@ that link is earlier than h (a single at exactly h may still follow). The ASIC s
 first word after its 40-bit time wraps. The heartbeat lateness bound ``LATENESS`` (register, ticks) is the
 largest lag of a link's words behind the local time base, so no word from a healthy link is earlier than
 local time minus ``LATENESS`` when it arrives. A link that revives after silence obeys the same bound.
-The block does not rely on the contract for safety: a link that breaks it loses its own singles (as
-``order`` or ``late``) and never blocks the others for longer than ``SILENT_TIMEOUT``.
+The block does not rely on the contract for safety. A link that breaks it loses its own singles (as
+``order`` or ``late``) and holds W for the others only until it is silent or lagging (see below).
 
 Ingress rules
 ~~~~~~~~~~~~~
@@ -193,8 +193,43 @@ A link is declared silent when no accepted word has arrived for ``SILENT_TIMEOUT
 empty. Words rejected as malformed or out of order do not restart the timer. A disabled link, and every link
 once acquisition stops, is declared silent as soon as its FIFO is empty. The next accepted word revives the
 link. While a link is silent its leaf in the merge offers local time minus ``LATENESS`` minus 8 ticks as
-its bound. The 8 ticks cover the cycles between taking a reviving word and checking its order. A single
-that a revived link sends earlier than what the merge has already released is counted ``late``.
+its bound (the silent bound). The 8 ticks cover the cycles between taking a reviving word and checking its
+order. A single that a revived link sends earlier than what the merge has already released is counted
+``late``.
+
+Lagging links
+~~~~~~~~~~~~~
+
+A link that keeps sending in order but falls behind local time would hold W for every link, because each
+word it sends restarts its silence timer. Such a link is made lagging, which costs only its own singles.
+
+The bound of a link is the time of its latest single or heartbeat accepted in order since start. The bound
+is behind in a cycle when it is earlier than local time minus ``LATENESS`` in that cycle, that is when
+bound / 128 < local time - ``LATENESS`` in ticks (modular). The rules are:
+
+* A link becomes lagging once its bound has been behind in ``SILENT_TIMEOUT`` consecutive cycles.
+* It stops lagging when it accepts in order a single or heartbeat whose time is no earlier than local time
+  minus ``LATENESS`` in the cycle the word was taken. Start, stop and disabling the link also end it.
+* A link that has accepted no single or heartbeat since start never lags.
+* Epoch and malformed words, and words that fail the order check, change neither the bound nor the state.
+
+The RTL follows these port events and register values within 8 cycles. Every word accepted in order still
+restarts the silence timer, so a lagging link is usually not silent, and the two states are independent.
+
+While a link is lagging, its leaf offers the silent bound whenever it holds no word of that link, as a
+silent leaf does. The link's words are still taken and checked as usual. Its singles that reach the merge
+at or above the published W are released, and those below it are counted ``late`` in the frame of their
+own time. While the other links keep W within ``LATENESS`` + 8 ticks of local time, a link that lags by
+more than that has all of its singles counted ``late``.
+
+Silent ticks count every cycle in which the link is silent or lagging, once, in the frame that contains the
+local time of the cycle.
+
+As an example, take ``LATENESS`` 1024 and ``SILENT_TIMEOUT`` 4096. A link whose clock has stopped sends a
+heartbeat with the same time h every 1,000 cycles. Its bound falls behind once local time passes h / 128 +
+1024 ticks, and 4096 cycles later the link lags. From then on W follows the other links and the silent
+bound (local time minus 1032 ticks), their singles are released as before, and every cycle of the stale
+link counts as a silent tick.
 
 Merge order and the watermark
 -----------------------------
@@ -205,12 +240,17 @@ is released once W has passed it. A single whose key is below the W that the mer
 counted under outcome ``late`` in the frame of its own time and never released, so late singles are never
 reordered into the stream.
 
-A silent link offers local time minus ``LATENESS`` minus 8 ticks, and at a stop every link offers the stop
-time plus the close delay once its FIFO is empty, so W always stays finite and the last frame always
-closes.
+A silent or lagging link offers the silent bound, so W stays finite and follows local time when links
+pause or fall behind.
 
 A single that is 2^31 units (about 37 ms) or more ahead of W waits in its leaf until W comes within that
 distance. Its link then holds back the rest of its words, and its FIFO can overflow.
+
+At a stop, each link's leaf signals the end of its stream once the link's FIFO and the leaf are empty. The
+end of a stream sorts after every key and carries the stop bound, which is the stop time plus the close
+delay plus one time unit. A single waiting in its leaf for being too far ahead stops waiting once the last
+frame is set, and is counted as described under start and stop. When every stream has ended, the root
+raises W to the stop bound and the last frame closes, so the merge holds nothing when the run ends.
 
 Release bound
 ~~~~~~~~~~~~~
@@ -774,10 +814,21 @@ start takes effect. Writing 1 while running has no effect.
 Writing 0 to ``ENABLE`` while running stops acquisition. The stop time is the local time of the first cycle
 with TREADY low. Every link's TREADY falls, the merge drains, any arm whose marker has not been inserted is cancelled, and the frame
 that contains the stop time becomes the last frame. It ends at the stop time and its header is marked
-truncated. Singles at or after the stop time count as ``range`` in the last frame. When its records have
-been written, ``STATUS`` returns to stopped and ``IRQ_STATUS.STOPPED`` is set. Writing 1 to ``ENABLE`` while
-stopping gets SLVERR, and writing 0 while stopped or stopping does nothing. The DMA keeps writing what it
-holds.
+truncated. When its records have been written, ``STATUS`` returns to stopped and ``IRQ_STATUS.STOPPED`` is
+set. Writing 1 to ``ENABLE`` while stopping gets SLVERR, and writing 0 while stopped or stopping does
+nothing. The DMA keeps writing what it holds.
+
+Every single taken before TREADY fell is counted exactly once, in one frame of this run. A single before
+the stop time is counted as it would be during the run. A single at or after the stop time is counted
+``range`` in the last frame, however far ahead it is. The merge releases those below the close point of
+the last frame (the stop time plus the close delay) to the sorter with that slot, and counts the others
+itself, without releasing them, before the last close marker. The last close marker is inserted only once
+every stream has ended. The merge and the link FIFOs are then empty, and a second start finds them as
+after reset.
+
+For example, with the stop time at tick 1,000,000, a single at tick 999,999 is counted under its own
+outcome in the last frame, and singles at ticks 1,000,000 and 1,000,300 (the second one past the close
+point of 1,000,264 ticks) are both counted ``range`` in the last frame.
 
 Ring ``BASE`` and ``SIZE`` can be written only while acquisition is stopped (not running and not stopping)
 and the DMA is idle. A change of ``BASE`` or ``SIZE`` resets that ring's ``WR_PTR`` and ``RD_PTR`` to zero,
