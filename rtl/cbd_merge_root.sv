@@ -122,6 +122,7 @@ module cbd_merge_root
   logic                              close_stale_ok;
   merge_key_t                        close_key;
   logic                              have;
+  logic                              close_step;
   merge_key_t                        head_key;
   merge_key_t                        wmark_key;
   merge_key_t                        apply_key;
@@ -432,6 +433,7 @@ module cbd_merge_root
     apply_done_nxt      = apply_done_r && armed_b_r;
     apply_published_nxt = apply_published_r && armed_b_r;
     close_published_nxt = close_published_r && close_open;
+    close_step          = 1'b0;
 
     case (close_state_r)
       CLOSE_SENT: if (view_b_r.closing) close_state_nxt = CLOSE_SEEN;
@@ -466,21 +468,7 @@ module cbd_merge_root
         end else if (!(wmark_before_apply && key_before(wmark_key, apply_key))) begin
           apply_published_nxt = 1'b1;
         end else if (close_before_apply && close_open) begin
-          // W goes to the close point on its own item first, so every window of the frame
-          // ends before the marker.
-          if (close_published_r || wmark_at_close) begin
-            emit                = 1'b1;
-            emit_item.kind      = ITEM_CLOSE;
-            close_state_nxt     = CLOSE_SENT;
-            close_published_nxt = 1'b0;
-          end else begin
-            emit                = 1'b1;
-            emit_item.kind      = ITEM_WMARK;
-            emit_item.wmark     = close_point_b_r;
-            wmark_nxt           = close_point_b_r;
-            wmark_link_nxt      = '0;
-            close_published_nxt = 1'b1;
-          end
+          close_step = 1'b1;
         end else if (apply_before_limit) begin
           emit                = 1'b1;
           emit_item.kind      = ITEM_WMARK;
@@ -490,21 +478,7 @@ module cbd_merge_root
           apply_published_nxt = 1'b1;
         end
       end else if (flags.after_close && close_open) begin
-        // W goes to the close point on its own item first, so every window of the frame
-        // ends before the marker.
-        if (close_published_r || wmark_at_close) begin
-          emit                = 1'b1;
-          emit_item.kind      = ITEM_CLOSE;
-          close_state_nxt     = CLOSE_SENT;
-          close_published_nxt = 1'b0;
-        end else begin
-          emit                = 1'b1;
-          emit_item.kind      = ITEM_WMARK;
-          emit_item.wmark     = close_point_b_r;
-          wmark_nxt           = close_point_b_r;
-          wmark_link_nxt      = '0;
-          close_published_nxt = 1'b1;
-        end
+        close_step = 1'b1;
       end else if (flags.before_limit) begin
         consume        = 1'b1;
         wmark_nxt      = single_time(head.single);
@@ -519,6 +493,23 @@ module cbd_merge_root
           emit_item.kind  = ITEM_WMARK;
           emit_item.wmark = single_time(head.single);
         end
+      end
+    end
+
+    // Close step. W goes to the close point on its own item first, so every window of the frame
+    // ends before the marker.
+    if (close_step) begin
+      emit = 1'b1;
+      if (close_published_r || wmark_at_close) begin
+        emit_item.kind      = ITEM_CLOSE;
+        close_state_nxt     = CLOSE_SENT;
+        close_published_nxt = 1'b0;
+      end else begin
+        emit_item.kind      = ITEM_WMARK;
+        emit_item.wmark     = close_point_b_r;
+        wmark_nxt           = close_point_b_r;
+        wmark_link_nxt      = '0;
+        close_published_nxt = 1'b1;
       end
     end
   end
