@@ -207,14 +207,19 @@ The bound of a link is the time of its latest single or heartbeat accepted in or
 is behind in a cycle when it is earlier than local time minus ``LATENESS`` in that cycle, that is when
 bound / 128 < local time - ``LATENESS`` in ticks (modular). The rules are:
 
-* A link becomes lagging once its bound has been behind in ``SILENT_TIMEOUT`` consecutive cycles.
+* A link becomes lagging once its bound has been behind in ``SILENT_TIMEOUT`` consecutive cycles in which
+  the link was not silent.
 * It stops lagging when it accepts in order a single or heartbeat whose time is no earlier than local time
-  minus ``LATENESS`` in the cycle the word was taken. Start, stop and disabling the link also end it.
+  minus ``LATENESS`` in the cycle the word was taken. Start, stop, disabling the link and silence also end
+  it.
 * A link that has accepted no single or heartbeat since start never lags.
 * Epoch and malformed words, and words that fail the order check, change neither the bound nor the state.
 
 The RTL follows these port events and register values within 8 cycles. Every word accepted in order still
-restarts the silence timer, so a lagging link is usually not silent, and the two states are independent.
+restarts the silence timer, so a lagging link is usually not silent. A silent link is never lagging, and
+after a revival its count of behind cycles starts again from zero. For example, a link revived by an epoch
+word keeps its old bound, which is behind, but it lags only if no timely single or heartbeat follows within
+``SILENT_TIMEOUT`` cycles.
 
 While a link is lagging, its leaf offers the silent bound whenever it holds no word of that link, as a
 silent leaf does. The link's words are still taken and checked as usual. Its singles that reach the merge
