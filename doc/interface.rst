@@ -165,6 +165,10 @@ Ingress rules
 ~~~~~~~~~~~~~
 
 ``o_link_tready`` is high whenever acquisition runs and the link is enabled, so a detector is never stalled.
+Outside a run, during reset and while a link is disabled, TREADY is low, so a word offered then is not
+taken and is counted nowhere. The detector holds it, and the ingress takes it in the first cycle TREADY is
+high again, like any other word. Its time is extended against local time of that cycle, so a word held
+across a stop or a reset is usually counted as ``late``, ``order`` or ``range``.
 
 Until a link's first epoch word after start, the 40-bit time of each word is extended to the 56-bit value
 nearest the local time base. From the first epoch word on, it is extended with the link's epoch register.
@@ -227,14 +231,13 @@ at or above the published W are released, and those below it are counted ``late`
 own time. While the other links keep W within ``LATENESS`` + 8 ticks of local time, a link that lags by
 more than that has all of its singles counted ``late``.
 
-Silent ticks count every cycle in which the link is silent or lagging, once, in the frame that contains the
-local time of the cycle.
+Lagging does not add silent ticks. A lagging link counts silent ticks by the rule of busy ticks, and its
+losses show as its late singles.
 
 As an example, take ``LATENESS`` 1024 and ``SILENT_TIMEOUT`` 4096. A link whose clock has stopped sends a
 heartbeat with the same time h every 1,000 cycles. Its bound falls behind once local time passes h / 128 +
 1024 ticks, and 4096 cycles later the link lags. From then on W follows the other links and the silent
-bound (local time minus 1032 ticks), their singles are released as before, and every cycle of the stale
-link counts as a silent tick.
+bound (local time minus 1032 ticks), and their singles are released as before.
 
 Merge order and the watermark
 -----------------------------

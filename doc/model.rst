@@ -32,8 +32,8 @@ on an 8-core machine.
      - none
      - no error
      - 869,567
-   * - ``watermark_untimely_revival``
-     - ``TIMELY_REVIVAL`` false
+   * - ``watermark_lagging_link``
+     - ``LAGGING_BOUND`` false
      - watermark held back past the silence timeout
      - stops at the error
    * - ``watermark_stop_bound``
@@ -86,12 +86,15 @@ plus ``LEAD``, in any order, so it produces order errors, words older than local
 words that revive it after silence. Local time runs from 0 to 5 ticks, with ``LATENESS`` 1, ``LEAD`` 1,
 ``SILENT_TIMEOUT`` 1 and ``CLAMP`` 2.
 
-Each link has an ingress (order check, silence timer, FIFO) and a leaf. The leaf takes the FIFO head and
-turns a single into an item or a late token, keeps a single that is too far ahead, and otherwise shows the
-root a fresh bound. The root takes the smallest offer once every leaf has one, as the tree would. A leaf's
+Each link has an ingress (order check, silence timer, lag timer, FIFO) and a leaf. The leaf takes the FIFO
+head and turns a single into an item or a late token, keeps a single that is too far ahead, and otherwise
+shows the root a fresh bound. At a stop, once the leaf has seen the current W, a single that is too far
+ahead is counted at once instead of waiting, and the model checks that it lies at or after the stop time. The root takes the smallest offer once every leaf has one, as the tree would. A leaf's
 view of W lags the root's by any amount, so every delay D is covered. The silence timer may expire at any
 time from one tick after the link's last word up to ``SILENT_TIMEOUT``, and never while the FIFO holds a
-word.
+word. The lag timer counts the ticks in which the link's latest accepted time is earlier than local time -
+``LATENESS``, and the link may start lagging at any count from one up to ``SILENT_TIMEOUT``. A lagging leaf
+offers the silent bound, and only a word no earlier than local time - ``LATENESS`` ends lagging.
 
 Time is coarse. A new word, a silence or a stop only happens when the merge has done all it can, and local
 time only moves once, in addition, every leaf has seen the current W. A tick therefore stands for a stretch
@@ -194,10 +197,10 @@ The specification left these points open. The models take them as follows, and t
 Counterexamples and the tests they call for
 -------------------------------------------
 
-Untimely words keep a link alive
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+A lagging link holds W
+~~~~~~~~~~~~~~~~~~~~~~
 
-Model case (``watermark_untimely_revival``, as one run reported it). Link 1 sends a single at time 1 while
+Model case (``watermark_lagging_link``, as one run reported it). Link 1 sends a single at time 1 while
 local time is 3, and a heartbeat at time 1 while local time is 4. Both are in order, so both are accepted,
 and each restarts the silence timer although it is older than local time - ``LATENESS``. Link 1's leaf keeps
 offering W_seen, and W stays at (1, link 1) while local time moves on.
@@ -209,16 +212,18 @@ offering W_seen, and W stays at (1, link 1) while local time moves on.
      - Stimulus
      - Expected
      - Seen with the old rule
-   * - ``stale_link`` (merge unit test and top level)
+   * - ``lagging_link`` (top level), lagging phase of the merge unit test
      - Link 1's clock has stopped. Every 1,000 cycles it sends a heartbeat with the time of its first one,
        which soon falls below local time - ``LATENESS``. Link 0 sends singles at local time.
-     - Link 1 goes silent ``SILENT_TIMEOUT`` cycles after its last timely word and stays silent. W follows
-       local time - ``LATENESS``, link 0's singles are released, none is lost.
+     - Link 1 lags ``SILENT_TIMEOUT`` cycles after its bound fell behind, and stays lagging. W follows
+       the silent bound, link 0's singles are released, none is lost.
      - Every heartbeat restarts link 1's timer, W stops at the stale time, and link 0's FIFO overflows.
 
-Rule change. Only a word that is accepted in time order and is no earlier than local time - ``LATENESS``
-restarts the silence timer or revives a silent link. Other accepted words still go to the merge, where
-their singles are released or counted late as usual.
+Rule change. A link whose latest accepted time stays earlier than local time - ``LATENESS`` for
+``SILENT_TIMEOUT`` is lagging, and its leaf offers the silent bound as if the link were silent. Only a word
+no earlier than local time - ``LATENESS`` ends lagging. Every accepted word still restarts the silence
+timer, and the link's singles are released or counted late as usual. The interface specification gives the
+exact rule.
 
 A stop bound strands singles
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -236,17 +241,20 @@ architecture does, only narrows the case to singles that lead local time by more
      - Stimulus
      - Expected
      - Seen with the old rule
-   * - ``stop_lead`` (merge unit test)
-     - Link 1 sends a single stamped at the stop bound time, and another one tick later, in the last
-       cycles before ``ENABLE`` is cleared. Link 0 is silent.
-     - The stop completes. Both singles are released and counted ``range``, because they fall after the
-       truncated last frame.
-     - The root takes leaf 0's stop bound forever, both singles stay in the merge and the stop never
-       completes.
+   * - ``stop_rerun`` (top level), stop phase of the merge unit test
+     - Singles stamped after the stop time are taken in the last cycles before ``ENABLE`` is cleared: one
+       before the close point of the last frame, one past it and one too far ahead for its leaf. A second
+       run follows.
+     - The stop completes, and all three are counted ``range`` in the last frame before its close marker.
+       The second run starts with an empty merge.
+     - The root takes the other leaves' stop bounds, the two later singles stay in the merge and are
+       counted nowhere, and the stop never completes when a single is too far ahead.
 
 Rule change. At a stop, each leaf offers end of stream once its FIFO and holding registers are empty. A
-node orders end of stream after every key. When every input has ended, the root raises W to the stop time
-and the merge is empty. Singles at or after the stop time are counted ``range``.
+node orders end of stream after every key. When every input has ended, the root raises W to the stop bound
+and the merge is empty. Once the last frame is set, a single that is too far ahead is counted at once, and
+the root counts a single past the close point of the last frame without releasing it. Singles at or after
+the stop time are counted ``range`` in the last frame.
 
 Unclamped bounds leave the compare window
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -15,8 +15,9 @@ const
   FIFO_DEPTH: 3;
 
   -- Rule changes found by this model, clear one to reproduce its counterexample
-  TIMELY_REVIVAL: true;
+  LAGGING_BOUND: true;
   STOP_DRAIN: true;
+  STOP_FAR_TOKEN: true;
 
   -- Set to 1 to move the silent bound one tick late, which must make a healthy single late
   SILENT_SHIFT: 0;
@@ -32,6 +33,7 @@ type
   key_t: 0..KEY_DONE;
   seq_t: 0..FAULTY_SINGLES - 1;
   idle_t: 0..SILENT_TIMEOUT;
+  lag_t: 0..SILENT_TIMEOUT;
 
   word_kind_t: enum { SINGLE, HEARTBEAT };
   word_t: record
@@ -58,6 +60,8 @@ type
     previous: time_t;
     idle: idle_t;
     silent: boolean;
+    lag: lag_t;
+    lagging: boolean;
     count: 0..FIFO_DEPTH;
     fifo: array [0..FIFO_DEPTH - 1] of word_t;
 
@@ -128,7 +132,7 @@ begin
 end;
 
 -- Leaf
-function head_waits(i: link_t): boolean;
+function head_far(i: link_t): boolean;
 begin
   if link[i].count = 0 then
     return false;
@@ -137,6 +141,17 @@ begin
     return false;
   end;
   return link[i].fifo[0].time >= time_of(link[i].w_seen) + CLAMP;
+end;
+
+-- At a stop, a far single is counted by the root as soon as the leaf has seen the current W
+function stop_token(i: link_t): boolean;
+begin
+  return STOP_FAR_TOKEN & stopping & link[i].w_seen = w & head_far(i);
+end;
+
+function head_waits(i: link_t): boolean;
+begin
+  return head_far(i) & !stop_token(i);
 end;
 
 function leaf_bound(i: link_t): key_t;
@@ -151,7 +166,7 @@ begin
       return KEY_DONE;
     end;
     return later(key_of(stop_time, i), ws);
-  elsif link[i].silent then
+  elsif link[i].silent | (LAGGING_BOUND & link[i].lagging) then
     if now + SILENT_SHIFT > LATENESS then
       return later(key_of(now + SILENT_SHIFT - LATENESS, i), ws);
     end;
@@ -245,6 +260,19 @@ begin
   end;
 end;
 
+function lagging_due(): boolean;
+begin
+  return exists i: link_t do
+    !link[i].lagging & link[i].lag = SILENT_TIMEOUT
+  end;
+end;
+
+-- The bound is behind when the latest accepted time is earlier than local time - LATENESS
+function behind(i: link_t): boolean;
+begin
+  return !isundefined(link[i].previous) & link[i].previous + LATENESS < now;
+end;
+
 -- Ghost counts
 function singles_in_flight(i: link_t): 0..FAULTY_SINGLES;
 var
@@ -298,6 +326,14 @@ begin
   undefine link[i].in_contract[s];
 end;
 
+-- A single at or after the stop time that the root counts without releasing it
+procedure settle_range(i: link_t; s: seq_t);
+begin
+  assert !link[i].outcome_known[s] "single released or counted twice";
+  link[i].outcome_known[s] := true;
+  undefine link[i].in_contract[s];
+end;
+
 procedure pop_fifo(i: link_t);
 begin
   for j: 0..FIFO_DEPTH - 2 do
@@ -323,6 +359,8 @@ begin
     undefine link[i].previous;
     link[i].idle := 0;
     link[i].silent := false;
+    link[i].lag := 0;
+    link[i].lagging := false;
     link[i].count := 0;
     undefine link[i].fifo;
     link[i].w_seen := 0;
@@ -380,11 +418,13 @@ ruleset i: link_t; t: time_t; kind: word_kind_t do
       end;
     end;
 
-    -- accept
+    -- accept, and only a timely word ends lagging
     link[i].previous := t;
-    if t + LATENESS >= now | !TIMELY_REVIVAL then
-      link[i].idle := 0;
-      link[i].silent := false;
+    link[i].idle := 0;
+    link[i].silent := false;
+    if t + LATENESS >= now then
+      link[i].lag := 0;
+      link[i].lagging := false;
     end;
     assert link[i].count < FIFO_DEPTH "ingress FIFO overflow";
     link[i].fifo[link[i].count] := word;
@@ -403,6 +443,16 @@ ruleset i: link_t do
   end;
 end;
 
+-- Any lagging timeout up to SILENT_TIMEOUT ticks is allowed
+ruleset i: link_t do
+  rule "link starts lagging"
+    !stopping & !link[i].lagging & link[i].lag >= 1 & quiet()
+  ==>
+  begin
+    link[i].lagging := true;
+  end;
+end;
+
 ruleset i: link_t do
   rule "leaf takes word"
     link[i].count > 0 & !link[i].has_offer & !head_waits(i)
@@ -411,7 +461,10 @@ ruleset i: link_t do
     head: word_t;
   begin
     head := link[i].fifo[0];
-    if head.kind = SINGLE then
+    if stop_token(i) then
+      assert head.time >= stop_time "far single at a stop is before the stop time";
+      settle_range(i, head.seq);
+    elsif head.kind = SINGLE then
       link[i].has_offer := true;
       link[i].offer.seq := head.seq;
       if key_of(head.time, i) < link[i].w_seen then
@@ -473,7 +526,7 @@ begin
 end;
 
 rule "tick"
-  !stopping & now < TIME_LAST & at_rest() & !silence_due()
+  !stopping & now < TIME_LAST & at_rest() & !silence_due() & !lagging_due()
 ==>
 begin
   if now >= LATENESS + SILENT_TIMEOUT then
@@ -484,6 +537,11 @@ begin
   for i: link_t do
     if !link[i].silent & link[i].idle < SILENT_TIMEOUT then
       link[i].idle := link[i].idle + 1;
+    end;
+    if !behind(i) then
+      link[i].lag := 0;
+    elsif !link[i].lagging & link[i].lag < SILENT_TIMEOUT then
+      link[i].lag := link[i].lag + 1;
     end;
   end;
 end;
@@ -496,6 +554,8 @@ begin
   stop_time := now;
   for i: link_t do
     link[i].silent := false;
+    link[i].lagging := false;
+    link[i].lag := 0;
     undefine link[i].idle;
     undefine link[i].latest_sent;
     undefine link[i].previous;

@@ -62,8 +62,8 @@ check() {
 
 # Watermark protocol
 check watermark cbd_watermark pass
-check watermark_untimely_revival cbd_watermark \
-    "watermark held back past the silence timeout" TIMELY_REVIVAL=false
+check watermark_lagging_link cbd_watermark \
+    "watermark held back past the silence timeout" LAGGING_BOUND=false
 check watermark_stop_bound cbd_watermark \
     'liveness property "merge drains after stop" violated' STOP_DRAIN=false TIME_LAST=2
 check watermark_late_silent_bound cbd_watermark \

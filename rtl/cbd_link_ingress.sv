@@ -18,11 +18,13 @@ module cbd_link_ingress
     input  logic                       i_enable,
     input  tick_t                      i_now,
     input  logic        [SILENT_W-1:0] i_silent_timeout,
+    input  logic      [LATENESS_W-1:0] i_lateness,
     input  frame_view_t                i_view,
     output logic                       o_item_valid,
     input  logic                       i_item_ready,
     output link_item_t                 o_item,
     output logic                       o_silent,
+    output logic                       o_lagging,
     output lane_event_t                o_lane,
     output logic                       o_malformed
 );
@@ -179,6 +181,21 @@ module cbd_link_ingress
   logic         [ OUT_COUNT_W-1:0] out_count;
   logic         [ OUT_COUNT_W-1:0] out_claimed;
 
+  // Lagging
+  tick_t                           decode_floor_r;
+  tick_t                           extended_floor_r;
+  tick_t                           floor_r;
+  logic                            before_floor;
+  logic                            unused_equal_floor;
+  logic                            timely;
+  logic                            timely_accept;
+  logic                            behind;
+  logic                            unused_equal_behind;
+  logic                            behind_valid_r;
+  logic                            behind_valid_d1_r;
+  logic         [    SILENT_W-1:0] lag_timer_r;
+  logic                            lagging_r;
+
   // Silence and events
   logic         [    SILENT_W-1:0] timer_r;
   logic                            timer_restart;
@@ -244,6 +261,7 @@ module cbd_link_ingress
 
   always_ff @(posedge i_clk) begin
     decode_word_r <= in_word_r;
+    decode_floor_r <= in_now_r - TICK_W'(i_lateness);
     decode_near_down_r <= !near_diff[LINK_TIME_W] && near_diff[LINK_TIME_W-1];
     decode_near_up_r <= near_diff[LINK_TIME_W] && !near_diff[LINK_TIME_W-1];
     decode_epoch_ok_r <= in_kind == WORD_EPOCH && in_epoch_word.zero == '0 && epoch_in_range;
@@ -305,6 +323,7 @@ module cbd_link_ingress
     extended_word_r      <= decode_word_r;
     extended_time_r      <= decode_time;
     extended_malformed_r <= decode_malformed;
+    extended_floor_r     <= decode_floor_r;
     compare_word_r       <= extended_word_r;
     compare_time_r       <= extended_time_r;
     compare_malformed_r  <= extended_malformed_r;
@@ -349,6 +368,18 @@ module cbd_link_ingress
       .i_b     (prev_time_r),
       .o_before(before_prev),
       .o_equal (unused_equal_prev)
+  );
+
+  // Against local time minus LATENESS at the take, for the lagging state
+  cbd_time_cmp #(
+      .WIDTH(TICK_W)
+  ) u_compare_floor (
+      .i_clk   (i_clk),
+      .i_en    (1'b1),
+      .i_a     (extended_time_r[TIME_W-1:SUBTICK_W]),
+      .i_b     (extended_floor_r),
+      .o_before(before_floor),
+      .o_equal (unused_equal_floor)
   );
 
   // Frame slot, ready at resolve
@@ -646,6 +677,59 @@ module cbd_link_ingress
   end
 
   assign o_silent = silent_r;
+
+  // Lagging
+  // The bound is the previous accepted time, and it is behind once it falls under local time minus
+  // LATENESS. Words that are behind still restart the silence timer, so only this timer lets a
+  // link that keeps sending old words stop holding the merge.
+  assign timely        = !before_floor;
+  assign timely_accept = in_order && timely;
+
+  always_ff @(posedge i_clk) begin
+    floor_r <= i_now - TICK_W'(i_lateness);
+  end
+
+  cbd_time_cmp #(
+      .WIDTH(TICK_W)
+  ) u_compare_behind (
+      .i_clk   (i_clk),
+      .i_en    (1'b1),
+      .i_a     (prev_time_r[TIME_W-1:SUBTICK_W]),
+      .i_b     (floor_r),
+      .o_before(behind),
+      .o_equal (unused_equal_behind)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_start) begin
+      behind_valid_d1_r <= 1'b0;
+      behind_valid_r    <= 1'b0;
+    end else begin
+      behind_valid_d1_r <= prev_valid_r;
+      behind_valid_r    <= behind_valid_d1_r && prev_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_start) begin
+      lag_timer_r <= '0;
+      lagging_r   <= 1'b0;
+    end else if (!active || timely_accept || silent_r) begin
+      lag_timer_r <= '0;
+      lagging_r   <= 1'b0;
+    end else if (!(behind_valid_r && behind)) begin
+      lag_timer_r <= '0;
+    end else begin
+      if (lag_timer_r != TIMER_MAX) begin
+        lag_timer_r <= lag_timer_r + 1'b1;
+      end
+      if (lag_timer_r >= i_silent_timeout) begin
+        lagging_r <= 1'b1;
+      end
+    end
+  end
+
+  assign o_lagging = lagging_r && active;
 
   // Lane events
   always_ff @(posedge i_clk) begin

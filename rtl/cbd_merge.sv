@@ -79,6 +79,7 @@ module cbd_merge
   time_t                                 stop_bound_r;
   logic                                  stopping_d1_r;
   logic                                  stopping_r;
+  logic                                  stop_final_r;
 
   // Tree streams in heap order: node k feeds stream k from streams 2k+1 and 2k+2, and the
   // leaves drive the last NUM_LINKS streams.
@@ -142,9 +143,11 @@ module cbd_merge
     if (!i_rst_n) begin
       stopping_d1_r <= 1'b0;
       stopping_r    <= 1'b0;
+      stop_final_r  <= 1'b0;
     end else begin
       stopping_d1_r <= i_stopping;
       stopping_r    <= stopping_d1_r && i_stopping;
+      stop_final_r  <= stopping_d1_r && i_stopping && i_view.running && i_view.last;
     end
   end
 
@@ -165,6 +168,7 @@ module cbd_merge
         .i_silent       (i_silent[link]),
         .i_silent_bound (silent_bound_r),
         .i_stopping     (stopping_r),
+        .i_stop_final   (stop_final_r),
         .i_stop_bound   (stop_bound_r),
         .i_wseen        (wseen_r),
         .i_wseen_limit  (wseen_limit_r),

@@ -25,6 +25,7 @@ module cbd_merge_leaf
     // Shared bounds
     input time_t i_silent_bound,
     input logic  i_stopping,
+    input logic  i_stop_final,
     input time_t i_stop_bound,
 
     // Watermark seen, as fed to the compares and again two cycles later
@@ -64,6 +65,7 @@ module cbd_merge_leaf
 
   // Candidate and its two compare stages
   logic                     unevaluated;
+  logic                     feed_end;
   time_t                    feed_time;
   logic                     generation_r;
   logic                     stage1_valid_r;
@@ -71,11 +73,13 @@ module cbd_merge_leaf
   logic                     stage1_generation_r;
   logic       [INDEX_W-1:0] stage1_index_r;
   time_t                    stage1_time_r;
+  logic                     stage1_end_r;
   logic                     stage2_valid_r;
   logic                     stage2_queued_r;
   logic                     stage2_generation_r;
   logic       [INDEX_W-1:0] stage2_index_r;
   time_t                    stage2_time_r;
+  logic                     stage2_end_r;
   logic                     before_seen;
   logic                     before_limit;
 
@@ -83,6 +87,7 @@ module cbd_merge_leaf
   logic                     queued_current;
   logic                     late;
   logic                     far;
+  logic                     stop_token;
   time_t                    bound_time;
   logic                     commit;
   logic                     replay;
@@ -106,6 +111,8 @@ module cbd_merge_leaf
       feed_time = last_time_r;
     end
   end
+
+  assign feed_end = !unevaluated && count == '0 && i_silent && i_stopping;
 
   // Only the order of the compares is used
   /* verilator lint_off PINCONNECTEMPTY */
@@ -147,16 +154,19 @@ module cbd_merge_leaf
     stage1_generation_r <= generation_r;
     stage1_index_r      <= eval_ptr_r[INDEX_W-1:0];
     stage1_time_r       <= feed_time;
+    stage1_end_r        <= feed_end;
     stage2_queued_r     <= stage1_queued_r;
     stage2_generation_r <= stage1_generation_r;
     stage2_index_r      <= stage1_index_r;
     stage2_time_r       <= stage1_time_r;
+    stage2_end_r        <= stage1_end_r;
   end
 
   // Offer
   assign queued_current = stage2_valid_r && stage2_queued_r && stage2_generation_r == generation_r;
   assign late           = before_seen;
   assign far            = !before_limit;
+  assign stop_token     = far && i_stop_final;
   assign bound_time     = late ? i_wseen_late : far ? i_wseen_clamp : stage2_time_r;
 
   always_comb begin
@@ -167,7 +177,9 @@ module cbd_merge_leaf
 
     if (queued_current) begin
       o_valid = 1'b1;
-      if (head_entry.is_single && late) begin
+      // Once the last frame is set, a single too far ahead goes to the root as a token, which
+      // counts it in the last frame, since waiting for W would keep the stop from ending.
+      if (head_entry.is_single && (late || stop_token)) begin
         o_item.kind     = MERGE_LATE;
         o_item.key_time = i_token_key;
         o_item.single   = with_module(head_entry.single, LINK);
@@ -184,6 +196,9 @@ module cbd_merge_leaf
       replay = !commit;
     end else if (stage2_valid_r && !stage2_queued_r) begin
       o_valid = 1'b1;
+      if (stage2_end_r) begin
+        o_item.kind = MERGE_END;
+      end
     end
   end
 
@@ -278,6 +293,10 @@ module cbd_merge_leaf
   a_offer_not_before_seen :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_valid && o_item.kind != MERGE_LATE |-> !offer_before_seen);
+
+  a_end_only_when_drained :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_start)
+      o_valid && o_item.kind == MERGE_END |-> count == '0);
 `endif
 
 endmodule

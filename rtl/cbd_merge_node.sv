@@ -41,6 +41,8 @@ module cbd_merge_node
   merge_item_t                     head           [SIDES];
   logic                            pop            [SIDES];
   logic                            both;
+  logic                            left_end;
+  logic                            right_end;
   logic                            right_first;
   logic                            fire;
 
@@ -123,7 +125,10 @@ module cbd_merge_node
 
   // Select
   assign both        = count_r[LEFT] != '0 && count_r[RIGHT] != '0;
-  assign right_first = key_before(item_key(head[RIGHT]), item_key(head[LEFT]));
+  assign left_end    = head[LEFT].kind == MERGE_END;
+  assign right_end   = head[RIGHT].kind == MERGE_END;
+  assign right_first = left_end ? !right_end :
+      !right_end && key_before(item_key(head[RIGHT]), item_key(head[LEFT]));
   assign o_valid     = both;
   assign o_item      = right_first ? head[RIGHT] : head[LEFT];
   assign fire        = both && (o_item.kind != MERGE_SINGLE ? i_ready_replace : i_ready);

@@ -3,10 +3,13 @@ package cbd_merge_pkg;
 
   import cbd_pkg::*;
 
+  // An end of stream is a bound that sorts after every key. A leaf offers it once its link has
+  // drained at a stop.
   typedef enum logic [1:0] {
     MERGE_BOUND  = 2'd0,
     MERGE_SINGLE = 2'd1,
-    MERGE_LATE   = 2'd2
+    MERGE_LATE   = 2'd2,
+    MERGE_END    = 2'd3
   } merge_kind_e;
 
   // The tree orders items by key_time and then the single's module. A bound carries its full

@@ -122,6 +122,9 @@ module cbd_merge_root
   logic                              close_stale_ok;
   merge_key_t                        close_key;
   logic                              have;
+  logic                              head_bound;
+  logic                              close_allowed;
+  logic                              leftover;
   logic                              close_step;
   merge_key_t                        head_key;
   merge_key_t                        wmark_key;
@@ -420,6 +423,12 @@ module cbd_merge_root
   assign apply_pending     = armed_b_r && !apply_done_r;
   assign close_open        = close_state_r == CLOSE_READY && !view_b_r.closing;
   assign late_single       = head.kind == MERGE_SINGLE && head_before_wmark;
+  assign head_bound        = head.kind == MERGE_BOUND || head.kind == MERGE_END;
+
+  // The last frame closes only behind the end of every stream. Until then a single past its
+  // close point is counted here as range, and a bound past it is dropped without moving W.
+  assign close_allowed     = !view_b_r.last || head.kind == MERGE_END;
+  assign leftover          = view_b_r.last && head.kind != MERGE_END && flags_ok && flags.after_close;
 
   always_comb begin
     consume             = 1'b0;
@@ -446,17 +455,20 @@ module cbd_merge_root
     end else if (head.kind == MERGE_LATE || late_single) begin
       consume    = 1'b1;
       late_event = 1'b1;
-    end else if (head.kind == MERGE_BOUND && !key_before(wmark_key, head_key)) begin
+    end else if (head_bound && !key_before(wmark_key, head_key)) begin
       // W can already be past the close point of a stop that came late, so the close goes out
       // here even though no item moves W. The close point may lie far ahead of W here, where a
       // key compare would wrap, so only the 56-bit compare of W two cycles ago decides.
-      if (close_open && close_stale_ok && !wmark_before_close && credit) begin
+      if (close_open && close_allowed && close_stale_ok && !wmark_before_close && credit) begin
         emit            = 1'b1;
         emit_item.kind  = ITEM_CLOSE;
         close_state_nxt = CLOSE_SENT;
       end else begin
         consume = 1'b1;
       end
+    end else if (leftover) begin
+      consume    = 1'b1;
+      late_event = head.kind == MERGE_SINGLE;
     end else if (flags_ok && credit) begin
       if (apply_pending && !flags.before_apply) begin
         // W goes to APPLY_TIME on its own item before the marker, unless it is there already.
@@ -669,6 +681,9 @@ module cbd_merge_root
 
   a_input_queue_in_range :
   assert property (@(posedge i_clk) disable iff (!queue_rst_n) in_count <= IN_COUNT_W'(IN_DEPTH));
+
+  a_close_step_allowed :
+  assert property (@(posedge i_clk) disable iff (!queue_rst_n) close_step |-> close_allowed);
 
   a_late_event_fixed_latency :
   assert property (@(posedge i_clk) disable iff (!queue_rst_n || !checks_on_r)

@@ -100,6 +100,7 @@ module cbd_top
   logic [NUM_LINKS-1:0]              item_ready;
   link_item_t [NUM_LINKS-1:0]        item;
   logic [NUM_LINKS-1:0]              silent;
+  logic [NUM_LINKS-1:0]              lagging;
   lane_event_t [NUM_LINKS-1:0]       lane;
   logic [NUM_LINKS-1:0]              malformed;
 
@@ -278,11 +279,13 @@ module cbd_top
       .i_enable        (link_enable[link]),
       .i_now           (now),
       .i_silent_timeout(direct.silent_timeout),
+      .i_lateness      (direct.lateness),
       .i_view          (view),
       .o_item_valid    (item_valid[link]),
       .i_item_ready    (item_ready[link]),
       .o_item          (item[link]),
       .o_silent        (silent[link]),
+      .o_lagging       (lagging[link]),
       .o_lane          (lane[link]),
       .o_malformed     (malformed[link])
     );
@@ -299,7 +302,7 @@ module cbd_top
     .i_item_valid    (item_valid),
     .o_item_ready    (item_ready),
     .i_item          (item),
-    .i_silent        (silent),
+    .i_silent        (silent | lagging),
     .i_now           (now),
     .i_lateness      (direct.lateness),
     .i_stopping      (stopping),

@@ -42,6 +42,10 @@ module tb_cbd_merge;
   localparam int MODE_ACTIVE = 0;
   localparam int MODE_QUIET = 1;
   localparam int MODE_SILENT = 2;
+  localparam int MODE_LAGGING = 3;
+
+  // Last frame after a stop, as the accountant shows it
+  localparam tick_t LAST_RELEASE_MARGIN = tick_t'(CLOSE_DELAY >> SUBTICK_W) + tick_t'(2);
 
   // Clock, reset and DUT ports
   logic                       clk = 1'b0;
@@ -195,6 +199,7 @@ module tb_cbd_merge;
   int         arm_per_million = 0;
   int         rebind_per_million = 0;
   logic       heartbeats_on = 1'b0;
+  logic       last_frame = 1'b0;
 
   // Reference state
   time_t      start_units;
@@ -216,6 +221,10 @@ module tb_cbd_merge;
   event_t     expected_event[$];
   int unsigned released_count = 0;
   int unsigned late_count = 0;
+  int unsigned late_per_link[NUM_LINKS];
+  int unsigned released_per_link[NUM_LINKS];
+  int unsigned leftover_count = 0;
+  int unsigned last_close_count = 0;
   int unsigned root_late_count = 0;
   int unsigned probe_root_late = 0;
   int unsigned close_count = 0;
@@ -355,9 +364,13 @@ module tb_cbd_merge;
       automatic int link = int'(single_module(head.single));
       automatic time_t stamp = single_time(head.single);
       event_t expected;
+      automatic logic leftover = decided_view.last
+          && !time_before(stamp, to_units(decided_view.stop));
       late_count++;
+      late_per_link[link]++;
       last_progress = cycle;
       if (head.kind == MERGE_SINGLE) root_late_count++;
+      if (leftover) leftover_count++;
       if (pending[link].size() == 0) begin
         fail($sformatf("late single from link %0d matches nothing", link));
       end else begin
@@ -367,7 +380,7 @@ module tb_cbd_merge;
           fail($sformatf("link %0d late id %0d, expected id %0d", link, single_id(head.single),
                          entry.id));
         end
-        if (entry.outcome == EXPECT_RELEASE) begin
+        if (entry.outcome == EXPECT_RELEASE && !leftover) begin
           fail($sformatf("link %0d id %0d late but owed release", link, entry.id));
         end
         if (entry.probe && head.kind == MERGE_SINGLE) probe_root_late++;
@@ -380,7 +393,9 @@ module tb_cbd_merge;
           late_wait_loaded = int'(longint'(cycle) + OUT_LATENCY - entry.passed);
         end
       end
-      if (time_before(wmark, stamp)) fail($sformatf("late single %0h after W %0h", stamp, wmark));
+      if (time_before(wmark, stamp) && !leftover) begin
+        fail($sformatf("late single %0h after W %0h", stamp, wmark));
+      end
       expected.when = cycle + 3;
       expected.link = LINK_W'(link);
       expected.slot = reference_slot(stamp, decided_view);
@@ -407,6 +422,7 @@ module tb_cbd_merge;
           automatic int link = int'(single_module(emitted.single));
           automatic time_t stamp = single_time(emitted.single);
           released_count++;
+          released_per_link[link]++;
           if (pending[link].size() == 0) begin
             fail($sformatf("released single from link %0d matches nothing", link));
           end else begin
@@ -441,6 +457,10 @@ module tb_cbd_merge;
         end
         ITEM_CLOSE: begin
           close_count++;
+          if (decided_view.last) begin
+            last_close_count++;
+            if (pending_total() != 0) fail("last close marker before every single was counted");
+          end
           if (decided_view.closing) fail("close marker while the view is closing");
           if (closed_index == longint'(decided_view.index)) fail("second close marker for a frame");
           if (emitted.wmark != wmark) fail("close marker does not carry W");
@@ -510,9 +530,15 @@ module tb_cbd_merge;
       if (advance_at >= 0 && longint'(cycle) >= advance_at) begin
         advance_at = -1;
         view_model.closing = 1'b0;
-        frame_index++;
-        set_view();
+        if (last_frame) begin
+          view_model.running = 1'b0;
+          view_model.last = 1'b0;
+        end else begin
+          frame_index++;
+          set_view();
+        end
       end
+      view_model.last = last_frame && view_model.running && !view_model.closing;
       if (rebind_until >= 0 && longint'(cycle) >= rebind_until) begin
         rebind_until = -1;
         boundary[frame_index+2] = boundary[frame_index+1] + tick_t'($urandom_range(1500, 4000));
@@ -559,6 +585,14 @@ module tb_cbd_merge;
           MODE_QUIET: begin
             if (link_queue[link].size() == 0) link_mode[link] = MODE_SILENT;
           end
+          MODE_LAGGING: begin
+            automatic time_t old = later_of(link_last[link],
+                                            to_units(now - tick_t'(3 * int'(lateness))));
+            if ($urandom_range(0, 999) < single_permille) push_single(link, old, 1'b0);
+            if (heartbeats_on && (cycle % HEARTBEAT_PERIOD) == longint'(link % HEARTBEAT_PERIOD)) begin
+              push_bound(link, old);
+            end
+          end
           default: begin
             if ($urandom_range(0, 999_999) < revive_per_million) begin
               time_t stamp;
@@ -595,7 +629,8 @@ module tb_cbd_merge;
     for (int link = 0; link < NUM_LINKS; link++) begin
       item_valid[link] <= link_queue[link].size() != 0;
       item[link]       <= link_queue[link].size() != 0 ? link_queue[link][0] : '0;
-      silent[link]     <= link_mode[link] == MODE_SILENT && link_queue[link].size() == 0;
+      silent[link]     <= (link_mode[link] == MODE_SILENT && link_queue[link].size() == 0)
+          || link_mode[link] == MODE_LAGGING;
     end
 
     rst_n       <= !reset_model;
@@ -714,6 +749,7 @@ module tb_cbd_merge;
     disarm_at = -1;
     apply_seen = 1'b0;
     stopping_model = 1'b0;
+    last_frame = 1'b0;
     ready_percent = ready;
     released_any = 1'b0;
     emitted_any = 1'b0;
@@ -768,6 +804,48 @@ module tb_cbd_merge;
     armed_model = 1'b0;
     stopping_model = 1'b0;
     run_started = 1'b0;
+    last_frame = 1'b0;
+    wait_cycles(4);
+  endtask
+
+  // Stop with the accountant's last frame, which ends at the stop time. Singles at or after the
+  // close point must be counted by the root before the last close marker.
+  task automatic drain_last(string name);
+    time_t stop_bound;
+    traffic_on = 1'b0;
+    armed_model = 1'b0;
+    disarm_at = -1;
+    stop_time_model = now;
+    stopping_model = 1'b1;
+    stop_bound = to_units(now) + CLOSE_DELAY + TIME_W'(1);
+    for (int link = 0; link < NUM_LINKS; link++) link_mode[link] = MODE_QUIET;
+    wait_cycles(6);
+    if (closing_at >= 0 || advance_at >= 0 || rebind_until >= 0 || view_model.closing) begin
+      fail($sformatf("%s: stop during a close or rebind", name));
+    end
+    boundary[frame_index+1] = stop_time_model;
+    boundary[frame_index+2] = stop_time_model;
+    while (boundary.size() > frame_index + 3) boundary.pop_back();
+    set_view();
+    view_model.release_limit = stop_time_model + LAST_RELEASE_MARGIN;
+    last_frame = 1'b1;
+    view_model.last = 1'b1;
+    while (pending_total() != 0 || time_before(wmark, stop_bound) || expected_out.size() != 0
+           || expected_event.size() != 0) begin
+      @(posedge clk);
+      for (int link = 0; link < NUM_LINKS; link++) begin
+        if (link_queue[link].size() == 0) link_mode[link] = MODE_SILENT;
+      end
+      if (cycle - last_progress > PROGRESS_CYCLES) begin
+        fail($sformatf("%s: no progress, %0d singles pending, W %0h, stop bound %0h", name,
+                       pending_total(), wmark, stop_bound));
+        break;
+      end
+    end
+    wait_cycles(100);
+    stopping_model = 1'b0;
+    run_started = 1'b0;
+    last_frame = 1'b0;
     wait_cycles(4);
   endtask
 
@@ -898,6 +976,88 @@ module tb_cbd_merge;
     traffic_on = 1'b1;
     wait_cycles(cycles);
     drain(name);
+  endtask
+
+  // A link that keeps sending in order but three LATENESS behind local time. The ingress
+  // reports it lagging, which the leaf sees as silent while items keep coming.
+  task automatic lagging_phase();
+    int unsigned late_before;
+    int unsigned released_before;
+    int unsigned revived_before;
+    quiet_traffic();
+    begin_run(tick_t'(49'hA_0000), tick_t'(49'hA_0040), 1 << 30, 90);
+    single_permille = 12;
+    heartbeats_on = 1'b1;
+    traffic_on = 1'b1;
+    wait_cycles(1000);
+    late_before = late_per_link[2];
+    released_before = released_per_link[0];
+    link_mode[2] = MODE_LAGGING;
+    for (int step = 0; step < 40; step++) begin
+      wait_cycles(100);
+      if (time_before(wmark, to_units(now - tick_t'(lateness) - tick_t'(120)))) begin
+        fail($sformatf("W %0h held back by the lagging link, now %0h", wmark, now));
+      end
+    end
+    if (late_per_link[2] - late_before < 20) begin
+      fail($sformatf("%0d singles of the lagging link were late", late_per_link[2] - late_before));
+    end
+    if (released_per_link[0] - released_before < 20) fail("link 0 stalled behind the lagging link");
+
+    // Caught up again
+    revived_before = released_per_link[2];
+    link_mode[2] = MODE_ACTIVE;
+    wait_cycles(2000);
+    if (released_per_link[2] - revived_before < 10) fail("link 2 not released after it caught up");
+    $display("merge: lagging link, %0d late, %0d released after it caught up",
+             late_per_link[2] - late_before, released_per_link[2] - revived_before);
+    drain("lagging");
+  endtask
+
+  // Singles stamped after the stop time: one before the close point, one past it and one too far
+  // ahead for its leaf. Every one is counted before the last close marker, and a second run
+  // starts clean.
+  task automatic stop_phase();
+    int unsigned near_id;
+    int unsigned past_id;
+    int unsigned far_id;
+    int unsigned leftover_before;
+    int unsigned close_before;
+    int unsigned released_before;
+    for (int run = 0; run < 2; run++) begin
+      quiet_traffic();
+      begin_run(tick_t'(49'hB_0000) + tick_t'(run * 100_000), tick_t'(49'hB_0040)
+                + tick_t'(run * 100_000), 1 << 30, 80);
+      single_permille = 10;
+      heartbeats_on = 1'b1;
+      traffic_on = 1'b1;
+      wait_cycles(1500);
+      leftover_before = leftover_count;
+      close_before = last_close_count;
+      released_before = released_count;
+      for (int link = 3; link <= 5; link++) link_mode[link] = MODE_QUIET;
+      wait_cycles(4);
+      near_id = next_id;
+      push_single(3, later_of(link_last[3], to_units(now + tick_t'(100))), 1'b0);
+      past_id = next_id;
+      push_single(4, later_of(link_last[4], to_units(now + tick_t'(400))), 1'b0);
+      far_id = next_id;
+      push_single(5, wmark + AHEAD_LIMIT + to_units(tick_t'(5000)), 1'b0);
+      wait_cycles(20);
+      drain_last($sformatf("stop %0d", run));
+      if (last_close_count - close_before != 1) fail("no single close marker for the last frame");
+      if (leftover_count - leftover_before != 2) begin
+        fail($sformatf("%0d singles counted past the close point, expected 2",
+                       leftover_count - leftover_before));
+      end
+      if (!release_cycle.exists(near_id)) fail("single before the close point not released");
+      if (release_cycle.exists(past_id) || release_cycle.exists(far_id)) begin
+        fail("single past the close point released");
+      end
+      if (released_count - released_before < 10) fail("few singles released in the stop run");
+      $display("merge: stop run %0d, %0d released, %0d counted past the last close point", run,
+               released_count - released_before, leftover_count - leftover_before);
+    end
   endtask
 
   // Reset in mid traffic, then a run from scratch
@@ -1056,6 +1216,8 @@ module tb_cbd_merge;
     random_phase("wrap", tick_t'({TICK_W{1'b1}}) - tick_t'(4000), 12_000, 80);
     if (!wrap_seen) fail("W did not cross the 56-bit wrap");
     reset_phase();
+    lagging_phase();
+    stop_phase();
 
     // Poisson-like load near 8 Mcps per link, output always ready
     quiet_traffic();
