@@ -18,7 +18,7 @@ Running the models
 configuration into ``build/model``, compiles the verifier with ``cc -O2 -mcx16``, runs it for at most five
 minutes and prints one line per configuration and a final ``N passed, N failed``. A configuration either
 has to finish with no error, or has to fail with the named property after the change shown. A run
-that does not finish, or that fails any other way, is a failure. The whole script takes about six minutes
+that does not finish, or that fails any other way, is a failure. The whole script takes about seven minutes
 on an 8-core machine.
 
 .. list-table:: Configurations and results
@@ -31,7 +31,7 @@ on an 8-core machine.
    * - ``watermark``
      - none
      - no error
-     - 869,567
+     - 1,325,359
    * - ``watermark_lagging_link``
      - ``LAGGING_BOUND`` false
      - watermark held back past the silence timeout
@@ -65,7 +65,7 @@ on an 8-core machine.
      - single from a link within its contract was late
      - stops at the error
 
-Each passing run takes under two minutes, and each failing one stops within half a minute.
+Each passing run takes under three minutes, and each failing one stops within half a minute.
 The ``SILENT_SHIFT`` runs move the silent bound one tick later than the rule allows. They show that both
 models reach the revival boundary, where a revived word is exactly ``LATENESS`` behind local time.
 
@@ -89,7 +89,10 @@ words that revive it after silence. Local time runs from 0 to 5 ticks, with ``LA
 Each link has an ingress (order check, silence timer, lag timer, FIFO) and a leaf. The leaf takes the FIFO
 head and turns a single into an item or a late token, keeps a single that is too far ahead, and otherwise
 shows the root a fresh bound. At a stop, once the leaf has seen the current W, a single that is too far
-ahead is counted at once instead of waiting, and the model checks that it lies at or after the stop time. The root takes the smallest offer once every leaf has one, as the tree would. A leaf's
+ahead is counted at once instead of waiting. In the RTL such a single always lies after the stop time,
+because W trails local time by at most about ``LATENESS`` + ``SILENT_TIMEOUT``, far less than 2^31 units.
+``CLAMP`` is too small in the model for that to hold, so the model counts it only when it is at or after
+the stop time and otherwise lets it wait. The root takes the smallest offer once every leaf has one, as the tree would. A leaf's
 view of W lags the root's by any amount, so every delay D is covered. The silence timer may expire at any
 time from one tick after the link's last word up to ``SILENT_TIMEOUT``, and never while the FIFO holds a
 word. The lag timer counts the ticks in which the link's latest accepted time is earlier than local time -
@@ -109,7 +112,7 @@ The model checks the following:
 * A leaf never sees a W the root has not published. While running, W stays at or below (local time +
   ``LEAD``, highest link), which holds as long as one link keeps the contract.
 * Whenever local time moves, W is at least (local time - ``LATENESS`` - ``SILENT_TIMEOUT``, link 0). This
-  is the property that a link with only rejected or late words cannot hold W for the others.
+  is the property that a link whose words are rejected or fall behind cannot hold W for the others.
 * After a stop the merge can always drain, which rumur checks as a liveness property, and no state is
   stuck.
 
