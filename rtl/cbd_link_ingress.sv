@@ -645,39 +645,6 @@ module cbd_link_ingress
   assign o_item_valid = out_valid;
   assign o_item       = out_data;
 
-  // Silence
-  assign timer_restart = in_order || resolve_epoch_accept;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_start) begin
-      timer_r <= '0;
-    end else if (timer_restart) begin
-      timer_r <= TIMER_AT_RESTART;
-    end else if (timer_r != TIMER_MAX) begin
-      timer_r <= timer_r + 1'b1;
-    end
-  end
-
-  assign busy = in_valid_r || decode_valid_r || extended_valid_r || compare_valid_r ||
-      resolve_valid_r || held_any || count_r != '0 || read_pending_r || out_count != '0;
-
-  // Only a word accepted in time order revives a silent link, so a link whose words are all
-  // rejected stays silent and never holds the merge. The leaf's silent bound keeps a margin for
-  // the cycles a reviving word spends before its order check.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      silent_r <= 1'b1;
-    end else if (i_start) begin
-      silent_r <= 1'b0;
-    end else if (silent_r) begin
-      silent_r <= !timer_restart;
-    end else begin
-      silent_r <= !taken && !busy && (!active || timer_r >= i_silent_timeout);
-    end
-  end
-
-  assign o_silent = silent_r;
-
   // Lagging
   // The bound is the previous accepted time, and it is behind once it falls under local time minus
   // LATENESS. Words that are behind still restart the silence timer, so only this timer lets a
@@ -730,6 +697,39 @@ module cbd_link_ingress
   end
 
   assign o_lagging = lagging_r && active;
+
+  // Silence
+  assign timer_restart = in_order || resolve_epoch_accept;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_start) begin
+      timer_r <= '0;
+    end else if (timer_restart) begin
+      timer_r <= TIMER_AT_RESTART;
+    end else if (timer_r != TIMER_MAX) begin
+      timer_r <= timer_r + 1'b1;
+    end
+  end
+
+  assign busy = in_valid_r || decode_valid_r || extended_valid_r || compare_valid_r ||
+      resolve_valid_r || held_any || count_r != '0 || read_pending_r || out_count != '0;
+
+  // Only a word accepted in time order revives a silent link, so a link whose words are all
+  // rejected stays silent and never holds the merge. The leaf's silent bound keeps a margin for
+  // the cycles a reviving word spends before its order check.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      silent_r <= 1'b1;
+    end else if (i_start) begin
+      silent_r <= 1'b0;
+    end else if (silent_r) begin
+      silent_r <= !timer_restart;
+    end else begin
+      silent_r <= !taken && !busy && (!active || timer_r >= i_silent_timeout);
+    end
+  end
+
+  assign o_silent = silent_r;
 
   // Lane events
   always_ff @(posedge i_clk) begin
