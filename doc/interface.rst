@@ -828,9 +828,9 @@ nothing. The DMA keeps writing what it holds.
 
 Every single taken before TREADY fell is counted exactly once, in one frame of this run. A single before
 the stop time is counted as it would be during the run. A single at or after the stop time is counted
-``range`` in the last frame, however far ahead it is. The merge releases those below the close point of
-the last frame (the stop time plus the close delay) to the sorter with that slot, and counts the others
-itself, without releasing them, before the last close marker. The last close marker is inserted only once
+``range`` in the last frame, however far ahead it is. The merge releases those at or before the close
+point of the last frame (the stop time plus the close delay) to the sorter with that slot, and counts the
+later ones itself, without releasing them, before the last close marker. The last close marker is inserted only once
 every stream has ended. The merge and the link FIFOs are then empty, and a second start finds them as
 after reset.
 
