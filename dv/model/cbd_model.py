@@ -223,6 +223,10 @@ class Stimulus:
         self.episodes = []
         self.covers = []
         self.masked = {}
+        self.accept_first = False
+        self.reset_outstanding = False
+        self.run_total = False
+        self.timeout = None
         self.scenario = name
         for number, line in enumerate(text.splitlines(), 1):
             try:
@@ -304,6 +308,14 @@ class Stimulus:
             self.masked[int(words[1])] = (int(words[2], 0), int(words[3], 0))
         elif key == "cover":
             self.covers.append(words[1])
+        elif key == "accept_first":
+            self.accept_first = True
+        elif key == "reset_outstanding":
+            self.reset_outstanding = True
+        elif key == "run_total":
+            self.run_total = True
+        elif key == "timeout":
+            self.timeout = int(words[1], 0)
         else:
             raise ValueError("unknown directive")
 
@@ -865,9 +877,10 @@ class Control:
 
     def port_state(self, cycle, link):
         """Whether a word offered at this cycle is taken: True, False or None (undecided)."""
+        # TREADY is low in reset and stays low after it, because reset stops acquisition
         for start, length in self.stim.resets:
-            if start - 1 <= cycle < start + length + 1:
-                return None if cycle in (start - 1, start + length) else False
+            if start <= cycle <= start + length:
+                return False
         for run in self.runs:
             if cycle < run.start or cycle > (run.end if run.end is not None else POS_INF):
                 continue

@@ -8,7 +8,7 @@ from pathlib import Path
 
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 import cbd_model  # noqa: E402
-from cbd_model import bits_of  # noqa: E402
+from cbd_model import POS_INF, bits_of  # noqa: E402
 
 ROOT = Path(__file__).resolve().parents[2]
 DECAY_LIMIT = 2.0 ** -22
@@ -26,6 +26,10 @@ class Observed:
         self.lm = []
         self.fr = []
         self.dma_stall = None
+        self.dma_spans = []
+        self.accepts = {}
+        self.reset_outstanding = []
+        self.reset_beats = []
         self.irq_rises = []
         self.decided = []
         self.latency_max = None
@@ -57,6 +61,15 @@ class Observed:
             self.fr.append(int(words[1], 16))
         elif key == "dma_stall_ticks":
             self.dma_stall = number(words[1])
+        elif key == "dma_stall":
+            self.dma_spans.append((number(words[1]), number(words[2])))
+        elif key == "axil_accept":
+            self.accepts.setdefault(number(words[1]), []).append(
+                (number(words[2]), number(words[3])))
+        elif key == "reset_outstanding":
+            self.reset_outstanding.append((number(words[1]), number(words[2])))
+        elif key == "reset_wbeats":
+            self.reset_beats.append((number(words[1]), number(words[2])))
         elif key == "irq_rise":
             self.irq_rises.append(number(words[1]))
         elif key == "decided":
@@ -433,6 +446,68 @@ class Checker:
             else:
                 self.info.append(f"cover {name}: {total}")
 
+    # Reset
+
+    def check_reset(self):
+        stim, observed = self.stim, self.observed
+        if stim.accept_first:
+            firsts = {start + length for start, length in stim.resets}
+            wanted = [access for access in stim.accesses if access.cycle in firsts]
+            if not wanted:
+                self.failures.append("accept_first: no access in the first cycle after a reset")
+            for access in wanted:
+                handshakes = observed.accepts.get(access.cycle)
+                where = f"access {access.index} ({access.kind} 0x{access.address:x} at {access.cycle})"
+                if not handshakes:
+                    self.failures.append(f"{where}: no axil_accept line")
+                    continue
+                address, data = handshakes[0]
+                late = address != access.cycle or (access.kind == "W" and data != access.cycle)
+                if late:
+                    self.failures.append(f"{where}: taken at {address} and {data}, the slave must "
+                                         "take it in the first cycle after reset")
+        if stim.reset_outstanding:
+            if not observed.reset_outstanding:
+                self.failures.append("reset_outstanding: no reset_outstanding line")
+            elif not any(bursts for _, bursts in observed.reset_outstanding):
+                self.failures.append("no reset came with AXI4 bursts outstanding")
+            else:
+                self.info.append("bursts outstanding at reset: " + ", ".join(
+                    f"{bursts} at {cycle}" for cycle, bursts in observed.reset_outstanding))
+
+    def check_run_totals(self):
+        """Items 0 to 10 of every frame of a run add up to the singles its link ports took."""
+        if not self.stim.run_total:
+            return
+        refused = {(cycle, link) for cycle, link, _ in self.observed.refused}
+        starts = sorted(result.run.start for result in self.model.results)
+        frames = defaultdict(list)
+        for frame, records in self.frame_pairs:
+            frames[frame.run].append((frame, records))
+        for result in self.model.results:
+            run = result.run
+            later = [start for start in starts if start > run.start]
+            later += [start for start, _ in self.stim.resets if start > run.start]
+            limit = min(later) if later else POS_INF
+            taken = sum(1 for cycle, link, value in self.stim.words
+                        if value >> 62 == 0 and run.start <= cycle < limit
+                        and (cycle, link) not in refused)
+            name = f"run {run.number}"
+            written = frames.get(run.number, [])
+            if run.ended_by_reset or len(written) != len(result.frames):
+                self.failures.append(f"{name}: {len(written)} of {len(result.frames)} frames "
+                                     "written, so its singles cannot be summed")
+                continue
+            counted = 0
+            for _, records in written:
+                counted += sum(bits_of(value, 39, 0) for value in records[2:2 + 19 * self.stim.links]
+                               if bits_of(value, 118, 114) <= cbd_model.ITEM["range"])
+            if counted != taken:
+                self.failures.append(f"{name}: the link ports took {taken} singles, its frames "
+                                     f"count {counted} outcomes")
+            else:
+                self.info.append(f"{name}: {taken} singles taken and counted")
+
     def check_latency(self):
         if not self.stim.latency:
             return
@@ -451,6 +526,8 @@ class Checker:
         self.check_frames()
         self.check_records()
         self.check_covers()
+        self.check_reset()
+        self.check_run_totals()
         self.check_latency()
         if self.observed.cycles is None:
             self.failures.append("no cycles line")
