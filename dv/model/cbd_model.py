@@ -1481,13 +1481,14 @@ class Model:
             entry[1] += low if high is None else high
 
         last = len(frames) - 1
-        stop_low = None
+        stop_low = stop_high = None
         if run.stop is not None:
-            stop_low = run.stop_ticks()[0] * UNITS_PER_TICK
+            stop_low, stop_high = (tick * UNITS_PER_TICK for tick in run.stop_ticks())
         for single in stream:
             if stop_low is not None and single.time >= stop_low:
-                self.errors.append(f"single at {single.time} units reaches the sorter at or after "
-                                   "the stop time")
+                if single.time < stop_high:
+                    self.errors.append(f"single at {single.time} units may lie on either side of "
+                                       "the stop time")
                 single.frame = last
                 single.outcome = "range"
             else:
@@ -1615,9 +1616,14 @@ class Model:
         """Frame that counts an event of this time seen between two cycles, and whether as range."""
         frames = result.frames
         index = result.table.index(time)
+        run = result.run
         sure, maybe = [], []
         for frame in frames:
-            if first >= frame.opened[1] and last < frame.closed[0]:
+            closed = frame.closed[0]
+            # The last frame closes only once the merge has drained every word taken before the stop
+            if frame.truncated and first <= run.stop + WRITE_EFFECT:
+                closed = POS_INF
+            if first >= frame.opened[1] and last < closed:
                 sure.append(frame.index)
             elif not (last < frame.opened[0] or first >= frame.closed[1]):
                 maybe.append(frame.index)

@@ -295,6 +295,8 @@ class Generator:
             self.poisson(words, options)
         elif key in ("single", "heartbeat", "epoch", "word"):
             self.directed(key, words, options)
+        elif key == "dense":
+            self.dense(words, options)
         elif key == "burst":
             first, count, link = (int(word, 0) for word in words[1:4])
             step = int(options.get("step", "1"), 0)
@@ -425,6 +427,56 @@ class Generator:
                 flag = int(rng.random() < pileup)
                 crystal = rng.randrange(2048)
                 self.add_word(arrival, link, flag << 61 | crystal << 50 | energy << 40 | low)
+
+    def dense(self, words, options):
+        """A run of qualified arrivals with a set number of prompt partners each, and unqualified
+        fillers between them that space the arrivals by a set number of stream items."""
+        first, count = int(words[1], 0), int(words[2], 0)
+        rng = random.Random(self.evaluate(options.get("seed", str(self.seed))) * 104729 + first)
+        primer_link = int(options.get("primer", "0"), 0)
+        links = self.link_list(options.get("links", f"1-{self.links - 1}"))
+        low, high = (int(part) for part in options.get("partners", "6:10").split(":"))
+        lead = int(options.get("lead", "0"), 0)
+        energy = self.evaluate(options.get("e", "500"))
+        filler_energy = self.evaluate(options.get("filler", "100"))
+        window = self.window
+        start = (self.local(first) - 100) * cbd_model.UNITS_PER_TICK
+
+        # Primers on one module that does not pair with itself give the first arrivals their partners
+        spacing = window // high
+        eligible = [start + number * spacing for number in range(high)]
+        items = [(time, primer_link, energy) for time in eligible]
+        earliest = eligible[-1] + 1
+        previous = None
+        for _ in range(count):
+            available = sum(1 for other in eligible if earliest - other <= window)
+            wanted = rng.randint(low, max(low, min(high, available)))
+            position = len(eligible) - wanted - 1
+            time = max(earliest, eligible[position] + window + 1 if position >= 0 else earliest)
+            partners = sum(1 for other in eligible if time - other <= window)
+            if not low <= partners <= high:
+                raise ScenarioError(f"dense arrival at {time} units has {partners} partners")
+            if previous is not None:
+                gap = previous + lead
+                fillers = [items[-1][0] + number + 1 for number in range(gap - 1)]
+                if fillers and fillers[-1] >= time:
+                    raise ScenarioError("no room for the fillers of a dense arrival")
+                items += [(filler, None, filler_energy) for filler in fillers]
+            items.append((time, None, energy))
+            eligible.append(time)
+            previous = partners
+            earliest = time + high + 1
+
+        # Each link takes its words in time order, one a cycle, from the first cycle
+        sent = defaultdict(int)
+        turn = 0
+        for time, link, value in items:
+            if link is None:
+                link = links[turn % len(links)]
+                turn += 1
+            cycle = first + sent[link]
+            sent[link] += 1
+            self.add_word(cycle, link, value << 40 | link << 50 | time & cbd_model.LOW_MASK)
 
     def link_list(self, text):
         if text == "all":
