@@ -1099,7 +1099,7 @@ class Watermark:
             # Once stopped, every link offers the stop time plus the close delay.
             low_stop, high_stop = run.stop_ticks()
             cut = run.stop if high else run.stop + WRITE_EFFECT + PIPE
-            offer = (high_stop if high else low_stop) * UNITS_PER_TICK + CLOSE_DELAY
+            offer = (high_stop if high else low_stop) * UNITS_PER_TICK + CLOSE_DELAY + 1
             changes = [change for change in changes if change[0] < cut] + [(cut, FIXED, offer)]
         cycles = np.array([change[0] for change in changes], dtype=np.int64)
         modes = np.array([change[1] for change in changes], dtype=np.int64)
@@ -1469,6 +1469,17 @@ class Model:
         result.table = table
         late, stream = self._merge(run, ingress, watermark)
         result.late, result.stream = late, stream
+        held = []
+        if run.stop is not None and not run.ended_by_reset:
+            # Singles at or past the close point of the last frame never leave the merge
+            close_low, close_high = (tick * UNITS_PER_TICK + CLOSE_DELAY
+                                     for tick in run.stop_ticks())
+            for single in stream:
+                if close_low <= single.time < close_high:
+                    self.errors.append(f"single at {single.time} units may lie on either side of "
+                                       "the close point of the last frame")
+            held = [single for single in stream if single.time >= close_low]
+            stream = [single for single in stream if single.time < close_low]
         sorter = Sorter(stream, sets, self.stim.window_depth, self.stim.delay_depth)
         result.pairs = sorter.pairs
         frames = self._frames(result)
@@ -1484,7 +1495,7 @@ class Model:
         stop_low = stop_high = None
         if run.stop is not None:
             stop_low, stop_high = (tick * UNITS_PER_TICK for tick in run.stop_ticks())
-        for single in stream:
+        for single in stream + held:
             if stop_low is not None and single.time >= stop_low:
                 if single.time < stop_high:
                     self.errors.append(f"single at {single.time} units may lie on either side of "
@@ -1507,12 +1518,14 @@ class Model:
             place = self._place(result, time, cycle, cycle + LANE)
             if place is not None:
                 add(place[0], link, ITEM["range" if place[1] else outcome], 1)
+        # The sorter takes singles past the stop time in the slot of the last frame
+        slot = (lambda index: min(index, last)) if stop_low is not None else (lambda index: index)
         for item, link, time in sorter.stats:
-            frame = table.index(time)
+            frame = slot(table.index(time))
             if 0 <= frame <= last:
                 add(frame, link, item, 1)
         for pair in sorter.pairs:
-            frame = table.index(pair.a.time)
+            frame = slot(table.index(pair.a.time))
             if 0 <= frame <= last:
                 frames[frame].formed += 1
         for link, time, dead, cycle in ingress.dead:
@@ -1746,6 +1759,8 @@ class Model:
         for result in self.results:
             for pair in result.pairs:
                 index = result.table.index(pair.a.time)
+                if result.run.stop is not None and not result.run.ended_by_reset:
+                    index = min(index, len(result.frames) - 1)
                 frame = result.frames[index] if 0 <= index < len(result.frames) else None
                 listed.append((pair.record(), frame, bool(frame and frame.required)))
         return listed
