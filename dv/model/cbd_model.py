@@ -977,6 +977,40 @@ class Ingress:
                     continue
             self.singles.append(single)
 
+    def find_lagging(self, end):
+        """Nominal lagging spans (onset, end) per link, from the in-order bounds and local time."""
+        run = self.run
+        self.lagging = {}
+        for link, bounds in self.bounds.items():
+            spans = []
+            streak = None
+            onset = None
+            for number, (cycle, time) in enumerate(bounds):
+                following = bounds[number + 1][0] if number + 1 < len(bounds) else end
+                lateness = run.timeline_value(run.lateness, cycle)
+                limit = (run.local(cycle) - lateness) * UNITS_PER_TICK
+                if time >= limit:
+                    if onset is not None:
+                        spans.append((onset, cycle))
+                    onset = None
+                    streak = cycle + (time // UNITS_PER_TICK + lateness + 1 - run.local(cycle))
+                elif streak is None:
+                    streak = cycle
+                if onset is None and streak is not None:
+                    timeout = run.timeline_value(run.silent_timeout, streak)
+                    if streak + timeout < following:
+                        onset = streak + timeout
+            if onset is not None:
+                spans.append((onset, end))
+            if spans:
+                self.lagging[link] = spans
+        return self.lagging
+
+    def lagging_at(self, link, cycle, slack=0):
+        """Whether the link may be lagging at this cycle, with the onset and end widened by slack."""
+        return any(onset - slack <= cycle < finish + slack
+                   for onset, finish in self.lagging.get(link, []))
+
     def _accept(self, link, cycle):
         self.accepted[link].append(cycle)
         self.first_word.setdefault(link, cycle)
@@ -1095,6 +1129,7 @@ class Watermark:
             onset = last_word + timeout + (-SILENCE_SLACK if high else SILENCE_SLACK)
             changes.append((onset, SILENT, 0))
         changes.sort(key=lambda change: change[0])
+        changes = self._overlay_lagging(changes, ingress, link, high)
         if run.stop is not None:
             # Once stopped, every link offers the stop time plus the close delay.
             low_stop, high_stop = run.stop_ticks()
@@ -1105,6 +1140,25 @@ class Watermark:
         modes = np.array([change[1] for change in changes], dtype=np.int64)
         values = np.array([change[2] for change in changes], dtype=np.int64)
         return cycles, modes, values
+
+    @staticmethod
+    def _overlay_lagging(changes, ingress, link, high):
+        """A lagging link offers the silent bound, as a silent one does, until a word ends it."""
+        for onset, finish in ingress.lagging.get(link, []):
+            first = onset - SILENCE_SLACK if high else onset + SILENCE_SLACK
+            last = finish + SILENCE_SLACK + PIPE if high else finish
+            if last <= first:
+                continue
+            resume = None
+            for change in changes:
+                if change[0] <= last:
+                    resume = change
+            kept = [change for change in changes if change[0] < first or change[0] >= last]
+            kept.append((first, SILENT, 0))
+            if resume is not None and resume[0] < last:
+                kept.append((last, resume[1], resume[2]))
+            changes = sorted(kept, key=lambda change: change[0])
+        return changes
 
     def _silent_offer(self, cycles, variant):
         shift = PIPE if variant == "high" else -PIPE
@@ -1457,6 +1511,8 @@ class Model:
             if state or (state is None and (cycle, link) not in self.refused):
                 words.append((cycle, link, value))
         ingress = Ingress(run, control, words, stim.episodes, self.capacity)
+        lag_end = run.stop if run.stop is not None else max(end, self._segment_end(run))
+        ingress.find_lagging(lag_end)
         watermark = Watermark(run, ingress, max(end, self._segment_end(run)))
         return RunResult(run=run, ingress=ingress, watermark=watermark, frames=[], table=None,
                          pairs=[], late=[], stream=[])
@@ -1575,6 +1631,8 @@ class Model:
             if awake:
                 awake = not any(previous - WRITE_EFFECT <= when - WRITE_NOMINAL <= single.cycle
                                 for when, _ in run.link_enable[1:])
+            if awake:
+                awake = not ingress.lagging_at(single.link, single.cycle, SILENCE_SLACK + PIPE)
             if single.time < int(low_before[number]):
                 late.append(single)
                 single.outcome = "late"
@@ -1704,6 +1762,11 @@ class Model:
                 revival = next((cycle for cycle in accepted if cycle > when), end)
                 spans.append(((when + WRITE_EFFECT + SILENCE_SLACK, revival),
                               (when, revival + SILENCE_SLACK)))
+        for onset, finish in ingress.lagging.get(link, []):
+            finish = min(finish, end)
+            if onset < finish:
+                spans.append(((onset + SILENCE_SLACK, finish - SILENCE_SLACK),
+                              (onset - SILENCE_SLACK, finish + SILENCE_SLACK)))
         if not enabled:
             revival = next((cycle for cycle, value in enable_changes if value), end)
             revival = next((cycle for cycle in accepted if cycle > revival), end)
