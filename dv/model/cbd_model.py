@@ -81,6 +81,23 @@ def bits_of(value, high, low):
     return (value >> low) & ((1 << (high - low + 1)) - 1)
 
 
+def union(spans):
+    """Half-open spans joined into sorted disjoint ones."""
+    joined = []
+    for first, last in sorted(span for span in spans if span[1] > span[0]):
+        if joined and first <= joined[-1][1]:
+            joined[-1] = (joined[-1][0], max(joined[-1][1], last))
+        else:
+            joined.append((first, last))
+    return joined
+
+
+def covered(spans, window):
+    """Number of cycles of disjoint spans inside a half-open window."""
+    first, last = window
+    return sum(max(0, min(end, last) - max(start, first)) for start, end in spans)
+
+
 def frames_record_count(links):
     return 8 + 19 * links
 
@@ -622,9 +639,7 @@ class Control:
                 self.irq[IRQ_SYNC_MISMATCH].add(cycle, POS_INF, 1)
                 self.errors.append(f"sync at {cycle}: local time too close to TIME_SET to decide")
             return
-        # Whether the load shows in the pulse cycle or the next is not specified, so a time loaded
-        # by a pulse is known to a cycle, like one loaded by a register write.
-        segment["time_base"].append((cycle + 1, time_set, False))
+        segment["time_base"].append((cycle + 1, time_set, True))
 
     def _respond(self, access, predicted):
         self.responses[access.index] = predicted
@@ -1712,81 +1727,69 @@ class Model:
         return None
 
     def _silence(self, result, add):
-        """Silent ticks per frame, as a bracket from the onset and revival slack.
-
-        Reading: a cycle whose local time lies in no frame (before FRAME_START, after the stop
-        time) counts nowhere.
-        """
-        run, frames = result.run, result.frames
-        ingress = result.ingress
-        segment_end = self._segment_end(run)
+        """Silent ticks per frame, from the cycles that take words restarting the silence timer."""
+        run = result.run
+        result.silent = {}
         for link in range(run.links):
-            for low, high in self._silent_spans(run, ingress, link, segment_end):
-                for frame in frames:
-                    begin, finish = frame.start, frame.start + frame.length[1]
-                    if frame.truncated:
-                        finish = frame.start + frame.length[0]
-                    shortest = self._overlap(run, low, begin, finish)
-                    longest = self._overlap(run, high, begin, frame.start + frame.length[1])
-                    if longest:
-                        add(frame.index, link, ITEM["silent"], shortest, longest)
+            sure, possible = self._silent_cycles(result, link)
+            result.silent[link] = (sure, possible)
+            for frame in result.frames:
+                low, high = self.busy_count(result, frame, sure, possible)
+                if high:
+                    add(frame.index, link, ITEM["silent"], low, high)
 
-    @staticmethod
-    def _overlap(run, span, begin, finish):
-        first, last = span
-        if last <= first:
-            return 0
-        first_tick, last_tick = run.local(first), run.local(last)
-        return max(0, min(last_tick, finish) - max(first_tick, begin))
+    def frame_cycles(self, result, frame, end_tick=None):
+        """Cycles whose ticks a frame can count, as (surely, possibly) half-open spans.
 
-    def _silent_spans(self, run, ingress, link, segment_end):
-        """Silent spans of a link as (shortest, longest) cycle pairs."""
-        spans = []
-        accepted = ingress.accepted.get(link, [])
-        end = run.stop if run.stop is not None else (run.end or segment_end)
-        enable_changes = [(when - WRITE_NOMINAL, (mask >> link) & 1)
-                          for when, mask in run.link_enable[1:]]
-        first = accepted[0] if accepted else end
-        timeout = run.timeline_value(run.silent_timeout, run.start)
+        The frame takes the cycles whose local time lies in it while it is open. The end of a
+        truncated frame is the stop time, known from its length once the frame is seen.
+        """
+        run = result.run
+        finish = frame.start + frame.length[1]
+        shortest = frame.start + frame.length[0]
+        if end_tick is not None:
+            finish = shortest = end_tick
+        slack = 0 if self.control.local_exact(run.start) else WRITE_EFFECT
+        first, last = frame.start - run.offset, shortest - run.offset
+        sure = (max(first + slack, frame.opened[1]), min(last - slack, frame.closed[0]))
+        first, last = frame.start - run.offset, finish - run.offset
+        possible = (max(first - slack, frame.opened[0]), min(last + slack, frame.closed[1]))
+        return sure, possible
+
+    def busy_count(self, result, frame, sure, possible, end_tick=None):
+        """Busy ticks of a frame from sure and possible cycle spans, as (low, high)."""
+        window_sure, window_possible = self.frame_cycles(result, frame, end_tick)
+        return covered(sure, window_sure), covered(possible, window_possible)
+
+    def _silent_cycles(self, result, link):
+        """Silent cycles of a link as half-open spans, surely silent and possibly silent.
+
+        A cycle is silent more than SILENT_TIMEOUT cycles after the last cycle that took a word
+        restarting the timer, through the cycle that takes the next one, and from a disable until
+        the next such word. Only the first cycle of the run and LINK_ENABLE writes are bracketed.
+        """
+        run, ingress = result.run, result.ingress
+        taken = ingress.accepted.get(link, [])
+        end = self._segment_end(run) + 1
+        sure, possible = [], []
+        references = [(run.start, run.start + WRITE_EFFECT)]
+        references += [(cycle, cycle) for cycle in taken]
+        revivals = taken + [end]
+        for (early, late), revival in zip(references, revivals):
+            timeout = run.timeline_value(run.silent_timeout, late)
+            possible.append((early + timeout + 1, revival + 1))
+            sure.append((late + timeout + 1, revival + 1))
         enabled = bool(run.timeline_value(run.link_enable, run.start) >> link & 1)
-        if enabled:
-            spans.append(((min(run.start + timeout + SILENCE_SLACK, first), first),
-                          (run.start, first + SILENCE_SLACK)))
-        for previous, following in zip(accepted, accepted[1:] + [end]):
-            timeout = run.timeline_value(run.silent_timeout, previous)
-            if following - previous > timeout - SILENCE_SLACK:
-                spans.append(((previous + timeout + SILENCE_SLACK, following),
-                              (previous + timeout - SILENCE_SLACK, following + SILENCE_SLACK)))
-        for when, value in enable_changes:
-            if not value and run.start <= when < end:
-                revival = next((cycle for cycle in accepted if cycle > when), end)
-                spans.append(((when + WRITE_EFFECT + SILENCE_SLACK, revival),
-                              (when, revival + SILENCE_SLACK)))
-        for onset, finish in ingress.lagging.get(link, []):
-            finish = min(finish, end)
-            if onset < finish:
-                spans.append(((onset + SILENCE_SLACK, finish - SILENCE_SLACK),
-                              (onset - SILENCE_SLACK, finish + SILENCE_SLACK)))
-        if not enabled:
-            revival = next((cycle for cycle, value in enable_changes if value), end)
-            revival = next((cycle for cycle in accepted if cycle > revival), end)
-            spans.append(((run.start + WRITE_EFFECT, revival),
-                          (run.start, revival + SILENCE_SLACK)))
-        return self._merge_spans(spans)
-
-    @staticmethod
-    def _merge_spans(spans):
-        """Join overlapping spans so that no cycle counts twice."""
-        merged = []
-        for shortest, longest in sorted(spans, key=lambda span: span[1][0]):
-            if merged and longest[0] <= merged[-1][1][1]:
-                previous_short, previous_long = merged[-1]
-                merged[-1] = ((min(previous_short[0], shortest[0]) if shortest[1] > shortest[0]
-                               else previous_short[0], max(previous_short[1], shortest[1])),
-                              (previous_long[0], max(previous_long[1], longest[1])))
-            else:
-                merged.append((shortest, longest))
-        return merged
+        changes = [(run.start, run.start + WRITE_EFFECT, enabled)]
+        changes += [(when - WRITE_NOMINAL, when - WRITE_NOMINAL + WRITE_EFFECT, bool(mask >> link & 1))
+                    for when, mask in run.link_enable[1:]]
+        for (early, late, value), following in zip(changes, changes[1:] + [(end, end, True)]):
+            if value:
+                continue
+            revival = next((cycle for cycle in taken if cycle > following[0]), end)
+            possible.append((early, revival + 1))
+            sure.append((late, revival + 1))
+        return union(sure), union(possible)
 
     def _episodes(self, result, add):
         """FIFO-full ticks of the blocked-merge bursts."""
@@ -1815,6 +1818,15 @@ class Model:
 
     def frames(self):
         return [frame for result in self.results for frame in result.frames]
+
+    def result_of(self, frame):
+        return next(result for result in self.results if result.run.number == frame.run)
+
+    def silent_ticks(self, frame, link, end_tick):
+        """Silent ticks of a truncated frame once its stop time is known."""
+        result = self.result_of(frame)
+        sure, possible = result.silent[link]
+        return self.busy_count(result, frame, sure, possible, end_tick)
 
     def pairs(self):
         """(record, frame, required) for every accepted pair."""

@@ -297,6 +297,7 @@ class Checker:
         if bits_of(header, 91, 85) or bits_of(header, 51, 49):
             self.failures.append(f"{name}: header reserved bits set")
         mant = None
+        self.end_tick = None
         for position, value in enumerate(records[1:], 1):
             if position == 1:
                 mant = self._compare_times(frame, value, name)
@@ -328,6 +329,8 @@ class Checker:
         low, high = frame.length
         if not low <= length <= high:
             self.failures.append(f"{name}: length {length}, expected {low} to {high}")
+        elif frame.truncated:
+            self.end_tick = frame.start + length
         error = cbd_model.decay_error(frame.factor(length), mant, exponent)
         if error >= DECAY_LIMIT:
             self.failures.append(f"{name}: decay factor 0x{mant:08x} x 2^{exponent} is off by "
@@ -343,6 +346,8 @@ class Checker:
         raw = bits_of(value, 39, 0)
         corrected = bits_of(value, 111, 40)
         bounds = frame.counters.get((module, item))
+        if item == cbd_model.ITEM["silent"] and self.end_tick is not None:
+            bounds = self.model.silent_ticks(frame, module, self.end_tick)
         if bounds is not None and not bounds[0] <= raw <= bounds[1]:
             span = f"{bounds[0]}" if bounds[0] == bounds[1] else f"{bounds[0]} to {bounds[1]}"
             label = cbd_model.OUTCOMES[item] if item < len(cbd_model.OUTCOMES) else item
@@ -358,6 +363,11 @@ class Checker:
             self.failures.append(f"{what}: record {value:032x} out of place")
             return
         bounds = frame.globals.get(item)
+        if item == 1 and self.observed.dma_spans:
+            # Stall cycles as the bus monitor saw them, filed by the local time of each cycle
+            spans = [(first, last + 1) for first, last in self.observed.dma_spans]
+            result = self.model.result_of(frame)
+            bounds = self.model.busy_count(result, frame, spans, spans, self.end_tick)
         raw = bits_of(value, 39, 0)
         if bounds is not None and not bounds[0] <= raw <= bounds[1]:
             self.failures.append(f"{what}: {raw}, expected {bounds[0]} to {bounds[1]}")
@@ -417,6 +427,9 @@ class Checker:
             self.failures.append(f"{formed} pairs in complete frames, {written} records found and "
                                  f"{lost} counted lost")
         monitor = self.observed.dma_stall
+        if monitor is not None and not self.observed.dma_spans and monitor:
+            self.info.append("no dma_stall lines, so DMA stall ticks are bounded by the monitor's "
+                             "total only")
         if monitor is None:
             self.failures.append("no dma_stall_ticks line")
         elif stall > monitor:
