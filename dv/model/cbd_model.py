@@ -1786,7 +1786,7 @@ class Model:
         for (early, late, value), following in zip(changes, changes[1:] + [(end, end, True)]):
             if value:
                 continue
-            revival = next((cycle for cycle in taken if cycle > following[0]), end)
+            revival = next((cycle for cycle in taken if cycle >= following[0]), end)
             possible.append((early, revival + 1))
             sure.append((late, revival + 1))
         return union(sure), union(possible)

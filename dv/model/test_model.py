@@ -168,6 +168,96 @@ class Extension(unittest.TestCase):
         self.assertEqual(sorted(ingress.malformed), [(0, 300), (2, 500), (3, 600)])
 
 
+def run_stim(words, extra=(), end=30000):
+    """A small-build run: SILENT_TIMEOUT 1024, frames of 20000 ticks from tick 2000, start at 70."""
+    lines = ["build small", "reg 5 W 52 1024", "reg 10 W 512 42598750", "reg 30 W 532 20000",
+             "reg 50 W 540 2000", "reg 70 W 16 1", *extra]
+    lines += [f"word {cycle} {link} {value:016x}" for cycle, link, value in sorted(words)]
+    lines.append(f"end {end}")
+    return cbd_model.Stimulus("\n".join(lines), "busy")
+
+
+def heartbeat(cycle, lag=100, time=None):
+    return 2 << 62 | ((cycle - lag) * 128 if time is None else time * 128)
+
+
+class SilentTicks(unittest.TestCase):
+    def test_timeout_and_revival(self):
+        # Words that restart the timer at 5000 and 9000: silent 6025 to 9000, the take included
+        words = [(5000, 0, heartbeat(5000)), (9000, 0, heartbeat(9000))]
+        words += [(cycle, 1, heartbeat(cycle)) for cycle in range(1000, 29000, 500)]
+        model = cbd_model.Model(run_stim(words))
+        frame = model.results[0].frames[0]
+        # From the frame start (the start's own silence begins before it), then 2976, then the rest
+        self.assertEqual(frame.counters[(0, cbd_model.ITEM["silent"])],
+                         (5001 - 2000 + 2976 + 22000 - 10025,) * 2)
+        self.assertEqual(frame.counters[(1, cbd_model.ITEM["silent"])], (0, 0))
+
+    def test_disabled_link_until_its_next_word(self):
+        words = [(cycle, 1, heartbeat(cycle)) for cycle in range(1000, 29000, 500)]
+        words += [(cycle, 2, heartbeat(cycle)) for cycle in range(1000, 29000, 500)]
+        extra = ["reg 8000 W 48 251", "reg 8900 W 48 255"]
+        model = cbd_model.Model(run_stim(words, extra))
+        low, high = model.results[0].frames[0].counters[(2, cbd_model.ITEM["silent"])]
+        # Silent from the disabling write's effect through the take of the word at 9000
+        self.assertEqual(high - low, cbd_model.WRITE_EFFECT)
+        self.assertEqual(high, 9001 - 8000)
+
+
+class Lagging(unittest.TestCase):
+    def test_stopped_clock_lags_after_the_timeout(self):
+        # Heartbeats stuck at tick 3000: behind from local time 4025, lagging 1024 cycles later.
+        # The link stops after 12500, so it lags again once that bound is behind.
+        words = [(cycle, 1, heartbeat(cycle, time=3000)) for cycle in range(3100, 12000, 500)]
+        words += [(12500, 1, heartbeat(12500))]
+        words += [(cycle, 0, heartbeat(cycle)) for cycle in range(1000, 29000, 300)]
+        model = cbd_model.Model(run_stim(words))
+        self.assertEqual(model.results[0].ingress.lagging, {1: [(5049, 12500), (14449, 30000)]})
+
+    def test_late_singles_while_lagging(self):
+        words = [(cycle, 1, heartbeat(cycle, time=3000)) for cycle in range(3100, 12000, 500)]
+        words += [(9050, 1, 511 << 40 | 3000 * 128)]
+        words += [(cycle, 0, heartbeat(cycle)) for cycle in range(1000, 29000, 50)]
+        model = cbd_model.Model(run_stim(words))
+        self.assertEqual(model.errors, [])
+        self.assertEqual([single.link for single in model.results[0].late], [1])
+
+
+class Stop(unittest.TestCase):
+    def test_singles_after_the_stop_time(self):
+        # Stop at 20000: one single 60 ticks past the stop time, one past the close point
+        words = [(cycle, link, heartbeat(cycle)) for cycle in range(1000, 19900, 64)
+                 for link in range(8)]
+        words += [(19990, 2, 511 << 40 | (19990 + 60) * 128),
+                  (19995, 3, 511 << 40 | (19995 + 700) * 128)]
+        model = cbd_model.Model(run_stim(words, ["reg 20000 W 16 0"], end=40000))
+        self.assertEqual(model.errors, [])
+        frame = model.results[0].frames[-1]
+        self.assertTrue(frame.truncated)
+        for link in (2, 3):
+            self.assertEqual(frame.counters[(link, cbd_model.ITEM["range"])], (1, 1))
+        qualified = cbd_model.ITEM["qualified"]
+        self.assertEqual((frame.counters[(2, qualified)], frame.counters[(3, qualified)]),
+                         ((1, 1), (0, 0)))
+
+
+class Ports(unittest.TestCase):
+    def test_no_word_taken_in_or_right_after_reset(self):
+        stim = run_stim([], ["reset 10000 16"])
+        control = cbd_model.Model(stim).control
+        self.assertEqual([control.port_state(cycle, 0) for cycle in (9999, 10000, 10015, 10016)],
+                         [True, False, False, False])
+
+    def test_dma_stall_by_local_time(self):
+        words = [(cycle, 0, heartbeat(cycle)) for cycle in range(1000, 29000, 64)]
+        model = cbd_model.Model(run_stim(words))
+        result = model.results[0]
+        frames = result.frames
+        spans = [(21990, 22010)]
+        counts = [model.busy_count(result, frame, spans, spans)[0] for frame in frames[:2]]
+        self.assertEqual(counts, [10, 10])
+
+
 def ideal_factor(expected):
     fraction, power = expected
     mantissa, exponent = math.frexp(fraction)
