@@ -68,14 +68,39 @@ cycle and ``S`` is ``FRAME_START`` of the current run, with ``u=`` adding time u
    * - ``single``, ``heartbeat``, ``epoch``, ``word``, ``burst``
      - Directed words. ``single auto <link> t=..`` picks the cycle that gives the word the 100-tick lag of
        the heartbeat background, so the link stays in order
-   * - ``expect lossless|latency|cover <counter>``, ``episode``
+   * - ``dense <cycle> <count> lead=.. partners=6:10``
+     - A run of qualified arrivals, each with a set number of accepted prompt partners, spaced by
+       unqualified fillers so that each arrival comes as many stream items after the previous one as
+       that one formed pairs, plus ``lead``
+   * - ``expect lossless|latency|run_total|accept_first|reset_outstanding|cover <counter>``,
+       ``expect timeout <s>``, ``episode``
      - Directives for the checker, passed on as ``#@`` comment lines
 
 The testbench ignores ``#@`` lines. The checker reads them: ``lossless`` requires every record and no loss
 counter, ``latency`` bounds the measured decision latency, ``cover`` requires a counter to be nonzero in
-some frame, ``episode`` marks a blocked-merge burst and ``expect`` gives a masked read value. One stimulus
+some frame, ``episode`` marks a blocked-merge burst and ``expect`` gives a masked read value.
+``run_total`` requires items 0 to 10 over every frame of a run to equal the singles that the link ports
+took in that run, counted from the stimulus and the refused words. ``accept_first`` requires every
+register access issued in the first cycle after a reset to be taken in that cycle, and
+``reset_outstanding`` requires some reset to come with AXI4 bursts outstanding. ``timeout`` gives a long
+scenario more than the usual 600 s. One stimulus
 field goes beyond the shared format: a register write may carry the write strobe as a seventh field
 (``reg <cycle> W <addr> <data> <response> <wstrb>``). Only ``regs_strobe`` uses it.
+
+The checker also reads these testbench output lines when they are present.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Line
+     - Meaning
+   * - ``dma_stall <first> <last>``
+     - A run of cycles in which ``o_axi_awvalid`` or ``o_axi_wvalid`` is high with its ready low
+   * - ``axil_accept <issue> <address> <data>``
+     - The cycles of the address and data handshakes of the register access issued in ``issue``
+   * - ``reset_outstanding <cycle> <bursts>``
+     - AXI4 bursts whose address was taken and whose response had not returned when a reset began
 
 How the model decides
 ---------------------
@@ -100,9 +125,12 @@ fails the test. The scenario is then fixed, never the check.
    * - Lane events from the link port
      - 16
      - Frame of order and overflow drops, ASIC dead ticks
-   * - Silence onset and revival
+   * - Silence onset and revival in the merge
      - 8
-     - Silent ticks, the W of a silent link
+     - The W of a silent link
+   * - Lagging onset and end
+     - 8
+     - The W of a lagging link and its late singles, as the specification allows
    * - Close of frame k to the opening of frame k + 2
      - 4000
      - Frame of stale and ahead events
@@ -119,6 +147,17 @@ the low estimate at its arrival, on time when it lies above the high one, and am
 single from a link that was awake cannot be passed by W during its own trip, because its link holds W
 back. The same estimates give the window in which each frame closes and opens, the clearing of the armed
 bit and the watermark registers.
+
+Busy ticks are not bracketed. The model files the tick of cycle c under the local time of that cycle and
+counts silent ticks from the cycles that took words restarting the silence timer: a link is silent from the
+cycle after it has waited ``SILENT_TIMEOUT`` cycles through the cycle that takes the next such word, and
+from a disable through its next such word. With ``SILENT_TIMEOUT`` 1024 and words at cycles 5000 and
+9000, cycles 6025 to 9000 are silent (2976 ticks). Only three inputs to that count are known to a bracket,
+the first cycle of a run, the effect of a ``LINK_ENABLE`` write and the local time after a
+``COMMAND.TIME_LOAD``, so only a silence that starts at the start of a run, a disable, or a frame edge in
+a run after a time load widens the expected range. DMA stall ticks are counted the same way from the
+testbench's ``dma_stall`` lines. The stop time, and so the end of the last frame, is taken from the length
+of the truncated frame before its ticks are counted.
 
 In three places the model takes the block's behaviour as given and checks everything that follows from it.
 A word offered within the bracket of a TREADY change is taken or refused as the testbench saw it. The stop
@@ -158,14 +197,20 @@ What is checked
      - Relative error below 2^-22 against float64 on the same frame start, length, ``T_REF`` and R
    * - FIFO-full ticks
      - Zero, except in ``overflow``, where they must lie between the fill of the FIFO and the unblocking
-       word plus 128 cycles
+       word plus 128 cycles, because when the FIFO fills depends on how much the merge holds
    * - Silent ticks
-     - Within the silence brackets, one per onset and revival
+     - Exact, except for the three brackets above
    * - Sorter stall ticks
-     - Not above the frame length only
+     - Not above the frame length only, because no port shows when the sorter refuses an item
    * - DMA stall ticks
-     - The frames' total must not exceed the bus monitor's count, and both are zero with a memory that
-       never stalls
+     - Exact per frame from the ``dma_stall`` lines. Without them, the frames' total must not exceed
+       the bus monitor's count, and both are zero with a memory that never stalls
+   * - Singles of a run
+     - With ``run_total``, items 0 to 10 over the run's frames equal the singles its ports took
+   * - Ports around reset
+     - TREADY is low in every reset cycle and in the first cycle after it. With ``accept_first``, the
+       register slave takes an access in the first cycle after reset. The bus monitors check that no
+       other port takes a transfer in reset
    * - Records lost (buffer, ring, bus)
      - Zero with ``lossless``, otherwise by conservation as above
    * - Decision latency
@@ -223,6 +268,24 @@ Every scenario runs on the small build unless marked large.
        and interrupt, ``DMA_ERROR_CLEAR`` and recovery
    * - ``reset_midtraffic``
      - Reset while the detectors keep driving, a read in the first cycle after reset, a second run
+   * - ``reset_first_cycle``
+     - Reset with the memory stalling 70% of cycles so that bursts are outstanding, link words in the last
+       cycle before, the first and last reset cycles and the first cycle after, reset values read from the
+       first cycle after, a one-cycle reset followed at once by a write, and a second run
+   * - ``stop_rerun``
+     - A stop under 8 Mcps on every link with singles stamped after the stop time and past the close point
+       of the last frame, then a second run and its stop. Every single taken is counted in its run
+   * - ``lagging_link``
+     - A link whose clock stops and then runs 2500 ticks behind while it stays in order. It lags, W keeps
+       moving for the other links, and its singles are counted ``late``
+   * - ``dense_partners_above``
+     - Runs of 40 arrivals with 6 to 10 accepted partners each under all pairs, each arrival as many stream
+       items after the previous one as that one formed pairs, so the record queue loses nothing
+   * - ``dense_partners_below``
+     - The same one item sooner, so records are lost and written plus lost must equal the pairs formed
+   * - ``full_frames_large`` (large, outside ``make test``)
+     - Frames of 1 ms (``FRAME_LEN_MIN`` 450,000 ticks) at 8 Mcps on all 32 links, three frames closed by W
+       and a truncated fourth, lossless, latency, every single of the run counted
    * - ``regs``
      - Reset values, access types, every SLVERR case except partial strobes, arming refusals, the time base
        by command and pulse, the sync mismatch interrupt
@@ -260,7 +323,7 @@ cannot pass without reaching the case it exists for.
    * - Counter
      - Scenarios
    * - ``late``, ``silent``
-     - ``silent_midframe``
+     - ``silent_midframe``, ``lagging_link``
    * - ``order``, ``range``
      - ``order_malformed``, ``bad_epoch_link`` (``range`` and ``silent``)
    * - ``overflow``, ``fifo_full``
@@ -272,7 +335,8 @@ cannot pass without reaching the case it exists for.
    * - ``dma_stall``
      - ``dma_backpressure_10``, ``dma_backpressure_50``
    * - ``lost_ring``, ``lost_bus``, ``lost_buffer``
-     - ``dma_ring_full``, ``dma_error``, ``stress_all_4ns`` and ``stress_all_16ns``
+     - ``dma_ring_full``, ``dma_error``, ``stress_all_4ns``, ``stress_all_16ns`` and
+       ``dense_partners_below``
 
 Specification rules
 -------------------
@@ -285,9 +349,14 @@ pair and heartbeat, ``range``, frame boundaries and the binding of frame setting
 every setting, start and stop, truncated frames, pair and frame record formats, the decay factor and the
 corrected values.
 
+The silent, DMA stall and ASIC dead ticks are checked exactly as described above, and so are the lagging
+rule and the count of singles at a stop, in which every single at or after the stop time is ``range`` in
+the last frame and those past its close point never reach the sorter.
+
 These are checked by conservation only: list-mode records lost for the buffer, the ring or a bus error
-(found plus lost equals formed), and DMA stall ticks against the bus monitor. Sorter stall ticks are only
-bounded.
+(found plus lost equals formed). The record queue rule decides which arrivals keep their pairs by the
+cycles in which the sorter takes them, which no port shows, so the model does not predict each loss.
+Sorter stall ticks are only bounded, and FIFO-full ticks only in ``overflow``.
 
 Readings of the specification
 -----------------------------
@@ -295,15 +364,16 @@ Readings of the specification
 Where the specification leaves a point open, the model takes the reading below, marked with a comment in
 the code. Scenarios avoid the cases where the readings would differ, except where noted.
 
-* A link before its first word after start may or may not be silent, so silent ticks and W at start are
+* A link before its first word after start may or may not be silent to the merge, so W at start is
   bracketed between the two.
-* ASIC dead ticks of a heartbeat whose frame is not open count as dead ticks in the nearest open frame.
-* Silent ticks of cycles whose local time lies in no frame (before ``FRAME_START`` or after the stop time)
-  count nowhere.
+* The singles of a stop that lie after the stop time but before the close point of the last frame count
+  their statistics (qualified, prompts, delayeds, multiples) in the last frame.
+* The silent ticks of a lagging link follow the silence rule alone, so a lagging link that keeps sending
+  counts none.
 * A single that arrives at a full prompt window buffer gets ``window_full`` even when it is paired as a
   candidate, following the order of the outcome table.
-* A time loaded by ``i_time_sync`` is known to one cycle, so a pulse while running is only checked when
-  local time and ``TIME_SET`` differ by more than the write bracket.
+* A pulse on ``i_time_sync`` while running is only checked when local time and ``TIME_SET`` differ by
+  more than the write bracket.
 * Register bits outside the named fields, and ``LINK_ENABLE`` and ``ACCEPT`` bits at or above
   ``NUM_LINKS``, are not compared.
 * The decision latency bound holds when the lateness of a link plus its heartbeat gap stays within
@@ -312,8 +382,9 @@ the code. Scenarios avoid the cases where the readings would differ, except wher
 Not checked
 -----------
 
-The order of list-mode records, which the specification leaves free, the exact DMA and sorter stall ticks
-per frame, ``WR_PTR`` and ``RD_PTR`` values during a run, the ``DMA idle`` and ``frame closing`` status bits,
+The order of list-mode records, which the specification leaves free, the exact sorter stall ticks per
+frame and FIFO-full ticks outside ``overflow``, the DMA stall ticks per frame while the testbench writes no
+``dma_stall`` lines, ``WR_PTR`` and ``RD_PTR`` values during a run, the ``DMA idle`` and ``frame closing`` status bits,
 the interrupt output's edges, a ring write while running with an idle DMA, and frames still open when the
 simulation ends.
 

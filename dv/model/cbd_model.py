@@ -993,28 +993,40 @@ class Ingress:
             self.singles.append(single)
 
     def find_lagging(self, end):
-        """Nominal lagging spans (onset, end) per link, from the in-order bounds and local time."""
+        """Nominal lagging spans (onset, end) per link, from the in-order bounds and local time.
+
+        Behind cycles count only while the link is not silent by its timer, silence ends a lag, and
+        the count starts again at the revival.
+        """
         run = self.run
         self.lagging = {}
-        for link, bounds in self.bounds.items():
+        for link, taken in self.accepted.items():
+            times = dict(self.bounds.get(link, []))
             spans = []
-            streak = None
-            onset = None
-            for number, (cycle, time) in enumerate(bounds):
-                following = bounds[number + 1][0] if number + 1 < len(bounds) else end
-                lateness = run.timeline_value(run.lateness, cycle)
-                limit = (run.local(cycle) - lateness) * UNITS_PER_TICK
-                if time >= limit:
-                    if onset is not None:
-                        spans.append((onset, cycle))
-                    onset = None
-                    streak = cycle + (time // UNITS_PER_TICK + lateness + 1 - run.local(cycle))
-                elif streak is None:
-                    streak = cycle
+            bound = streak = onset = None
+            for number, cycle in enumerate(taken):
+                following = taken[number + 1] if number + 1 < len(taken) else end
+                timeout = run.timeline_value(run.silent_timeout, cycle)
+                silence = cycle + timeout + 1
+                if cycle in times:
+                    bound = times[cycle]
+                if bound is not None:
+                    lateness = run.timeline_value(run.lateness, cycle)
+                    if bound >= (run.local(cycle) - lateness) * UNITS_PER_TICK:
+                        if onset is not None:
+                            spans.append((onset, cycle))
+                        onset = None
+                        streak = cycle + (bound // UNITS_PER_TICK + lateness + 1
+                                          - run.local(cycle))
+                    elif streak is None:
+                        streak = cycle
                 if onset is None and streak is not None:
-                    timeout = run.timeline_value(run.silent_timeout, streak)
-                    if streak + timeout < following:
+                    if streak + timeout < min(following, silence):
                         onset = streak + timeout
+                if silence < following:
+                    if onset is not None:
+                        spans.append((onset, silence))
+                    onset = streak = None
             if onset is not None:
                 spans.append((onset, end))
             if spans:

@@ -207,12 +207,12 @@ class SilentTicks(unittest.TestCase):
 class Lagging(unittest.TestCase):
     def test_stopped_clock_lags_after_the_timeout(self):
         # Heartbeats stuck at tick 3000: behind from local time 4025, lagging 1024 cycles later.
-        # The link stops after 12500, so it lags again once that bound is behind.
+        # After 12500 the link goes silent before its new bound has been behind that long.
         words = [(cycle, 1, heartbeat(cycle, time=3000)) for cycle in range(3100, 12000, 500)]
         words += [(12500, 1, heartbeat(12500))]
         words += [(cycle, 0, heartbeat(cycle)) for cycle in range(1000, 29000, 300)]
         model = cbd_model.Model(run_stim(words))
-        self.assertEqual(model.results[0].ingress.lagging, {1: [(5049, 12500), (14449, 30000)]})
+        self.assertEqual(model.results[0].ingress.lagging, {1: [(5049, 12500)]})
 
     def test_late_singles_while_lagging(self):
         words = [(cycle, 1, heartbeat(cycle, time=3000)) for cycle in range(3100, 12000, 500)]
