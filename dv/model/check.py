@@ -492,7 +492,7 @@ class Checker:
         """Items 0 to 10 of every frame of a run add up to the singles its link ports took."""
         if not self.stim.run_total:
             return
-        refused = {(cycle, link) for cycle, link, _ in self.observed.refused}
+        refused = {(entry[0], entry[1]) for entry in self.observed.refused}
         starts = sorted(result.run.start for result in self.model.results)
         frames = defaultdict(list)
         for frame, records in self.frame_pairs:

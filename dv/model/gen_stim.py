@@ -8,6 +8,8 @@ import sys
 from collections import defaultdict
 from pathlib import Path
 
+import numpy as np
+
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 import cbd_model  # noqa: E402
 
@@ -432,7 +434,8 @@ class Generator:
         """A run of qualified arrivals with a set number of prompt partners each, and unqualified
         fillers between them that space the arrivals by a set number of stream items."""
         first, count = int(words[1], 0), int(words[2], 0)
-        rng = random.Random(self.evaluate(options.get("seed", str(self.seed))) * 104729 + first)
+        rng = np.random.default_rng(self.evaluate(options.get("seed", str(self.seed))) * 104729
+                                    + first)
         primer_link = int(options.get("primer", "0"), 0)
         links = self.link_list(options.get("links", f"1-{self.links - 1}"))
         low, high = (int(part) for part in options.get("partners", "6:10").split(":"))
@@ -450,7 +453,7 @@ class Generator:
         previous = None
         for _ in range(count):
             available = sum(1 for other in eligible if earliest - other <= window)
-            wanted = rng.randint(low, max(low, min(high, available)))
+            wanted = int(rng.integers(low, max(low, min(high, available)) + 1))
             position = len(eligible) - wanted - 1
             time = max(earliest, eligible[position] + window + 1 if position >= 0 else earliest)
             partners = sum(1 for other in eligible if time - other <= window)
