@@ -142,13 +142,13 @@ fails the test. The scenario is then fixed, never the check.
      - Which frames and records must be in the output
 
 W is estimated twice, low and high, from the accepted words of every link, each link offering its last
-accepted time or, while silent, local time minus ``LATENESS``. A single is late when its time lies below
+accepted time or, while silent or lagging, local time minus ``LATENESS``. A single is late when its time lies below
 the low estimate at its arrival, on time when it lies above the high one, and ambiguous otherwise. A
-single from a link that was awake cannot be passed by W during its own trip, because its link holds W
-back. The same estimates give the window in which each frame closes and opens, the clearing of the armed
+single from a link that was awake and not lagging cannot be passed by W during its own trip, because its
+link holds W back. The same estimates give the window in which each frame closes and opens, the clearing of the armed
 bit and the watermark registers.
 
-Busy ticks are not bracketed. The model files the tick of cycle c under the local time of that cycle and
+Silent and DMA stall ticks are not bracketed. The model files the tick of cycle c under the local time of that cycle and
 counts silent ticks from the cycles that took words restarting the silence timer: a link is silent from the
 cycle after it has waited ``SILENT_TIMEOUT`` cycles through the cycle that takes the next such word, and
 from a disable through its next such word. With ``SILENT_TIMEOUT`` 1024 and words at cycles 5000 and
