@@ -391,6 +391,9 @@ simulation ends.
 Results
 -------
 
+These results are for the RTL the scenarios were written against, before the changes to the lagging,
+stop, record queue and busy tick rules reached it.
+
 .. list-table::
    :header-rows: 1
    :widths: 40 60
@@ -398,9 +401,15 @@ Results
    * - Run
      - Result
    * - ``dv/model/test_model.py``
-     - 14 cases pass
-   * - Every scenario through the generator, the model and the checker with an ideal output
-     - No ambiguity in any scenario. The ``cover`` points fail there, as they should, because an ideal
-       output has no stalls or losses
-   * - The scenarios on ``cbd_top``
-     - Not run through ``dv/run_tests.py`` yet, because ``rtl/cbd_common.f`` does not list the units
+     - 21 cases pass
+   * - The scenarios of ``dv/tests.txt`` (``dv/run_tests.py -j 2``)
+     - 38 pass. ``bad_epoch_link`` fails, and ``silent_midframe``, ``lagging_link``, ``stop_rerun``,
+       ``dense_partners_above`` and ``reset_first_cycle`` are listed as known-failing. The silent ticks of
+       those two silence scenarios end 5 cycles after the take of the reviving word, ``silent_midframe``
+       also waits for the FIFO, the lagging link holds W, singles after the stop time are not counted
+       ``range``, the record queue keeps four pairs of an arrival, and the testbench does not yet write
+       the ``axil_accept`` and ``reset_outstanding`` lines
+   * - ``full_frames_large`` (``make full-frames``)
+     - Passes: four frames (three closed by W and the truncated one), 777,740 singles counted, 159,969
+       list-mode records, decision latency 772 cycles against the bound of 1201. The simulation of 1.4
+       million cycles took 33 minutes on a fully loaded machine, and the check 90 seconds and 1.3 GB
