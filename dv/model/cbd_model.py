@@ -1034,7 +1034,7 @@ class Ingress:
         return self.lagging
 
     def lagging_at(self, link, cycle, slack=0):
-        """Whether the link may be lagging at this cycle, with the onset and end widened by slack."""
+        """Whether the link may lag in this cycle, its onset and end widened by slack."""
         return any(onset - slack <= cycle < finish + slack
                    for onset, finish in self.lagging.get(link, []))
 
@@ -1793,8 +1793,9 @@ class Model:
             sure.append((late + timeout + 1, revival + 1))
         enabled = bool(run.timeline_value(run.link_enable, run.start) >> link & 1)
         changes = [(run.start, run.start + WRITE_EFFECT, enabled)]
-        changes += [(when - WRITE_NOMINAL, when - WRITE_NOMINAL + WRITE_EFFECT, bool(mask >> link & 1))
-                    for when, mask in run.link_enable[1:]]
+        for when, mask in run.link_enable[1:]:
+            effect = when - WRITE_NOMINAL
+            changes.append((effect, effect + WRITE_EFFECT, bool(mask >> link & 1)))
         for (early, late, value), following in zip(changes, changes[1:] + [(end, end, True)]):
             if value:
                 continue

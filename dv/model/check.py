@@ -470,7 +470,8 @@ class Checker:
                 self.failures.append("accept_first: no access in the first cycle after a reset")
             for access in wanted:
                 handshakes = observed.accepts.get(access.cycle)
-                where = f"access {access.index} ({access.kind} 0x{access.address:x} at {access.cycle})"
+                where = (f"access {access.index} ({access.kind} 0x{access.address:x} at "
+                         f"{access.cycle})")
                 if not handshakes:
                     self.failures.append(f"{where}: no axil_accept line")
                     continue
@@ -513,7 +514,8 @@ class Checker:
                 continue
             counted = 0
             for _, records in written:
-                counted += sum(bits_of(value, 39, 0) for value in records[2:2 + 19 * self.stim.links]
+                counters = records[2:2 + 19 * self.stim.links]
+                counted += sum(bits_of(value, 39, 0) for value in counters
                                if bits_of(value, 118, 114) <= cbd_model.ITEM["range"])
             if counted != taken:
                 self.failures.append(f"{name}: the link ports took {taken} singles, its frames "

@@ -445,7 +445,7 @@ class Generator:
         window = self.window
         start = (self.local(first) - 100) * cbd_model.UNITS_PER_TICK
 
-        # Primers on one module that does not pair with itself give the first arrivals their partners
+        # Primers on a module that does not pair with itself give the first arrivals partners
         spacing = window // high
         eligible = [start + number * spacing for number in range(high)]
         items = [(time, primer_link, energy) for time in eligible]
