@@ -368,8 +368,6 @@ the code. Scenarios avoid the cases where the readings would differ, except wher
   bracketed between the two.
 * The singles of a stop that lie after the stop time but before the close point of the last frame count
   their statistics (qualified, prompts, delayeds, multiples) in the last frame.
-* The silent ticks of a lagging link follow the silence rule alone, so a lagging link that keeps sending
-  counts none.
 * A single that arrives at a full prompt window buffer gets ``window_full`` even when it is paired as a
   candidate, following the order of the outcome table.
 * A pulse on ``i_time_sync`` while running is only checked when local time and ``TIME_SET`` differ by
@@ -409,6 +407,12 @@ stop, record queue and busy tick rules reached it.
        also waits for the FIFO, the lagging link holds W, singles after the stop time are not counted
        ``range``, the record queue keeps four pairs of an arrival, and the testbench does not yet write
        the ``axil_accept`` and ``reset_outstanding`` lines
+   * - The small-build scenarios on the accountant's busy tick RTL
+     - 32 pass, ``silent_midframe`` among them, with silent ticks exact in every frame
+   * - ``lagging_link``, ``stop_rerun`` and the dense partner runs on the merge and sorter RTL
+     - ``dense_partners_above`` and ``_below`` pass. ``lagging_link`` differs only in the silent ticks
+       that the busy tick RTL fixes. ``stop_rerun`` still counts singles after the stop time under their
+       own outcome and loses one past the close point
    * - ``full_frames_large`` (``make full-frames``)
      - Passes: four frames (three closed by W and the truncated one), 777,740 singles counted, 159,969
        list-mode records, decision latency 772 cycles against the bound of 1201. The simulation of 1.4
