@@ -389,8 +389,8 @@ simulation ends.
 Results
 -------
 
-These results are for the RTL the scenarios were written against, before the changes to the lagging,
-stop, record queue and busy tick rules reached it.
+The scenario rows without a named RTL ran on the block before the changes to the lagging, stop, record
+queue and busy tick rules. The two rows that name an RTL ran the same scenarios with that change merged in.
 
 .. list-table::
    :header-rows: 1
@@ -403,10 +403,10 @@ stop, record queue and busy tick rules reached it.
    * - The scenarios of ``dv/tests.txt`` (``dv/run_tests.py -j 2``)
      - 38 pass. ``bad_epoch_link`` fails, and ``silent_midframe``, ``lagging_link``, ``stop_rerun``,
        ``dense_partners_above`` and ``reset_first_cycle`` are listed as known-failing. The silent ticks of
-       those two silence scenarios end 5 cycles after the take of the reviving word, ``silent_midframe``
-       also waits for the FIFO, the lagging link holds W, singles after the stop time are not counted
-       ``range``, the record queue keeps four pairs of an arrival, and the testbench does not yet write
-       the ``axil_accept`` and ``reset_outstanding`` lines
+       ``bad_epoch_link`` and ``silent_midframe`` end 5 cycles after the take of the reviving word, and
+       ``silent_midframe`` also waits for the FIFO. The lagging link holds W, singles after the stop time
+       are not counted ``range``, the record queue keeps four pairs of an arrival, and the testbench does
+       not yet write the ``axil_accept`` and ``reset_outstanding`` lines
    * - The small-build scenarios on the accountant's busy tick RTL
      - 32 pass, ``silent_midframe`` among them, with silent ticks exact in every frame
    * - ``lagging_link``, ``stop_rerun`` and the dense partner runs on the merge and sorter RTL
