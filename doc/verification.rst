@@ -78,29 +78,9 @@ cycle and ``S`` is ``FRAME_START`` of the current run, with ``u=`` adding time u
 
 The testbench ignores ``#@`` lines. The checker reads them: ``lossless`` requires every record and no loss
 counter, ``latency`` bounds the measured decision latency, ``cover`` requires a counter to be nonzero in
-some frame, ``episode`` marks a blocked-merge burst and ``expect`` gives a masked read value.
-``run_total`` requires items 0 to 10 over every frame of a run to equal the singles that the link ports
-took in that run, counted from the stimulus and the refused words. ``accept_first`` requires every
-register access issued in the first cycle after a reset to be taken in that cycle, and
-``reset_outstanding`` requires some reset to come with AXI4 bursts outstanding. ``timeout`` gives a long
-scenario more than the usual 600 s. One stimulus
+some frame, ``episode`` marks a blocked-merge burst and ``expect`` gives a masked read value. One stimulus
 field goes beyond the shared format: a register write may carry the write strobe as a seventh field
 (``reg <cycle> W <addr> <data> <response> <wstrb>``). Only ``regs_strobe`` uses it.
-
-The checker also reads these testbench output lines when they are present.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 40 60
-
-   * - Line
-     - Meaning
-   * - ``dma_stall <first> <last>``
-     - A run of cycles in which ``o_axi_awvalid`` or ``o_axi_wvalid`` is high with its ready low
-   * - ``axil_accept <issue> <address> <data>``
-     - The cycles of the address and data handshakes of the register access issued in ``issue``
-   * - ``reset_outstanding <cycle> <bursts>``
-     - AXI4 bursts whose address was taken and whose response had not returned when a reset began
 
 How the model decides
 ---------------------
@@ -158,6 +138,29 @@ the first cycle of a run, the effect of a ``LINK_ENABLE`` write and the local ti
 a run after a time load widens the expected range. DMA stall ticks are counted the same way from the
 testbench's ``dma_stall`` lines. The stop time, and so the end of the last frame, is taken from the length
 of the truncated frame before its ticks are counted.
+
+The directives of the stop, reset and long-frame scenarios work as follows. ``run_total`` requires items
+0 to 10 over every frame of a run to equal the singles that the link ports took in that run, counted
+from the stimulus and the refused words. ``accept_first`` requires every register access issued in the first cycle after a reset to be taken in
+that cycle, and ``reset_outstanding`` requires some reset to come with AXI4 bursts outstanding. Both read
+testbench output lines that are listed below with ``dma_stall``. ``timeout`` gives a long scenario more
+than the usual 600 s.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Testbench output line
+     - Meaning
+   * - ``dma_stall <first> <last>``
+     - A run of cycles in which ``o_axi_awvalid`` or ``o_axi_wvalid`` is high with its ready low
+   * - ``axil_accept <issue> <address> <data>``
+     - The cycles of the address and data handshakes of the register access issued in ``issue``
+   * - ``reset_outstanding <cycle> <bursts>``
+     - AXI4 bursts whose address was taken and whose response had not returned when a reset began
+
+The checker uses each line only when the testbench writes it. Without ``dma_stall`` lines the DMA stall
+ticks are bounded by the bus monitor's total, and without the other two the directives fail.
 
 In three places the model takes the block's behaviour as given and checks everything that follows from it.
 A word offered within the bracket of a TREADY change is taken or refused as the testbench saw it. The stop
