@@ -1131,6 +1131,11 @@ class Watermark:
             if kind == 2:
                 if not value and enabled:
                     onset = cycle if high else cycle + WRITE_EFFECT + SILENCE_SLACK
+                    # A bound still on its way from a word taken before the disable lands before
+                    # the silence, so that it cannot hide the silence in the estimate
+                    for number, change in enumerate(changes):
+                        if change[1] == FIXED and change[0] >= onset:
+                            changes[number] = (onset - 1, FIXED, change[2])
                     changes.append((onset, SILENT, 0))
                     silent = True
                 enabled = bool(value)
