@@ -23,8 +23,9 @@ Running the tests
 Every scenario is registered in ``dv/tests.txt``, so ``dv/run_tests.py -k <pattern>`` runs any group of
 them. ``dv/model/test_model.py`` checks the model itself on small cases worked out by hand (a pair on each
 window edge, a triple under each policy, the chain, a frame straddle, the decay factor against a direct
-float64 formula) and runs an ideal output through the checker, once intact and once with one record
-changed.
+float64 formula, the silent tick rule, a lagging link, singles after a stop, the ports around reset and
+the filing of DMA stall cycles) and runs an ideal output through the checker, once intact and once with
+one record changed.
 
 .. code-block:: sh
 
