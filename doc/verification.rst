@@ -411,6 +411,9 @@ queue and busy tick rules. The two rows that name an RTL ran the same scenarios 
        ``silent_midframe`` also waits for the FIFO. The lagging link holds W, singles after the stop time
        are not counted ``range``, the record queue keeps four pairs of an arrival, and the testbench does
        not yet write the ``axil_accept`` and ``reset_outstanding`` lines
+   * - The small-build scenarios with the testbench that draws traffic in its detectors
+     - 31 pass. ``bad_epoch_link``, ``silent_midframe``, ``lagging_link``, ``stop_rerun``,
+       ``dense_partners_above`` and ``reset_first_cycle`` fail for the reasons above
    * - The small-build scenarios on the accountant's busy tick RTL
      - 32 pass, ``silent_midframe`` among them, with silent ticks exact in every frame
    * - ``lagging_link``, ``stop_rerun`` and the dense partner runs on the merge and sorter RTL
