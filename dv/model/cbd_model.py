@@ -81,6 +81,23 @@ def bits_of(value, high, low):
     return (value >> low) & ((1 << (high - low + 1)) - 1)
 
 
+def union(spans):
+    """Half-open spans joined into sorted disjoint ones."""
+    joined = []
+    for first, last in sorted(span for span in spans if span[1] > span[0]):
+        if joined and first <= joined[-1][1]:
+            joined[-1] = (joined[-1][0], max(joined[-1][1], last))
+        else:
+            joined.append((first, last))
+    return joined
+
+
+def covered(spans, window):
+    """Number of cycles of disjoint spans inside a half-open window."""
+    first, last = window
+    return sum(max(0, min(end, last) - max(start, first)) for start, end in spans)
+
+
 def frames_record_count(links):
     return 8 + 19 * links
 
@@ -223,6 +240,10 @@ class Stimulus:
         self.episodes = []
         self.covers = []
         self.masked = {}
+        self.accept_first = False
+        self.reset_outstanding = False
+        self.run_total = False
+        self.timeout = None
         self.scenario = name
         for number, line in enumerate(text.splitlines(), 1):
             try:
@@ -304,6 +325,14 @@ class Stimulus:
             self.masked[int(words[1])] = (int(words[2], 0), int(words[3], 0))
         elif key == "cover":
             self.covers.append(words[1])
+        elif key == "accept_first":
+            self.accept_first = True
+        elif key == "reset_outstanding":
+            self.reset_outstanding = True
+        elif key == "run_total":
+            self.run_total = True
+        elif key == "timeout":
+            self.timeout = int(words[1], 0)
         else:
             raise ValueError("unknown directive")
 
@@ -610,9 +639,7 @@ class Control:
                 self.irq[IRQ_SYNC_MISMATCH].add(cycle, POS_INF, 1)
                 self.errors.append(f"sync at {cycle}: local time too close to TIME_SET to decide")
             return
-        # Whether the load shows in the pulse cycle or the next is not specified, so a time loaded
-        # by a pulse is known to a cycle, like one loaded by a register write.
-        segment["time_base"].append((cycle + 1, time_set, False))
+        segment["time_base"].append((cycle + 1, time_set, True))
 
     def _respond(self, access, predicted):
         self.responses[access.index] = predicted
@@ -865,9 +892,10 @@ class Control:
 
     def port_state(self, cycle, link):
         """Whether a word offered at this cycle is taken: True, False or None (undecided)."""
+        # TREADY is low in reset and stays low after it, because reset stops acquisition
         for start, length in self.stim.resets:
-            if start - 1 <= cycle < start + length + 1:
-                return None if cycle in (start - 1, start + length) else False
+            if start <= cycle <= start + length:
+                return False
         for run in self.runs:
             if cycle < run.start or cycle > (run.end if run.end is not None else POS_INF):
                 continue
@@ -964,6 +992,52 @@ class Ingress:
                     continue
             self.singles.append(single)
 
+    def find_lagging(self, end):
+        """Nominal lagging spans (onset, end) per link, from the in-order bounds and local time.
+
+        Behind cycles count only while the link is not silent by its timer, silence ends a lag, and
+        the count starts again at the revival.
+        """
+        run = self.run
+        self.lagging = {}
+        for link, taken in self.accepted.items():
+            times = dict(self.bounds.get(link, []))
+            spans = []
+            bound = streak = onset = None
+            for number, cycle in enumerate(taken):
+                following = taken[number + 1] if number + 1 < len(taken) else end
+                timeout = run.timeline_value(run.silent_timeout, cycle)
+                silence = cycle + timeout + 1
+                if cycle in times:
+                    bound = times[cycle]
+                if bound is not None:
+                    lateness = run.timeline_value(run.lateness, cycle)
+                    if bound >= (run.local(cycle) - lateness) * UNITS_PER_TICK:
+                        if onset is not None:
+                            spans.append((onset, cycle))
+                        onset = None
+                        streak = cycle + (bound // UNITS_PER_TICK + lateness + 1
+                                          - run.local(cycle))
+                    elif streak is None:
+                        streak = cycle
+                if onset is None and streak is not None:
+                    if streak + timeout < min(following, silence):
+                        onset = streak + timeout
+                if silence < following:
+                    if onset is not None:
+                        spans.append((onset, silence))
+                    onset = streak = None
+            if onset is not None:
+                spans.append((onset, end))
+            if spans:
+                self.lagging[link] = spans
+        return self.lagging
+
+    def lagging_at(self, link, cycle, slack=0):
+        """Whether the link may lag in this cycle, its onset and end widened by slack."""
+        return any(onset - slack <= cycle < finish + slack
+                   for onset, finish in self.lagging.get(link, []))
+
     def _accept(self, link, cycle):
         self.accepted[link].append(cycle)
         self.first_word.setdefault(link, cycle)
@@ -1057,6 +1131,11 @@ class Watermark:
             if kind == 2:
                 if not value and enabled:
                     onset = cycle if high else cycle + WRITE_EFFECT + SILENCE_SLACK
+                    # A bound still on its way from a word taken before the disable lands before
+                    # the silence, so that it cannot hide the silence in the estimate
+                    for number, change in enumerate(changes):
+                        if change[1] == FIXED and change[0] >= onset:
+                            changes[number] = (onset - 1, FIXED, change[2])
                     changes.append((onset, SILENT, 0))
                     silent = True
                 enabled = bool(value)
@@ -1082,16 +1161,36 @@ class Watermark:
             onset = last_word + timeout + (-SILENCE_SLACK if high else SILENCE_SLACK)
             changes.append((onset, SILENT, 0))
         changes.sort(key=lambda change: change[0])
+        changes = self._overlay_lagging(changes, ingress, link, high)
         if run.stop is not None:
             # Once stopped, every link offers the stop time plus the close delay.
             low_stop, high_stop = run.stop_ticks()
             cut = run.stop if high else run.stop + WRITE_EFFECT + PIPE
-            offer = (high_stop if high else low_stop) * UNITS_PER_TICK + CLOSE_DELAY
+            offer = (high_stop if high else low_stop) * UNITS_PER_TICK + CLOSE_DELAY + 1
             changes = [change for change in changes if change[0] < cut] + [(cut, FIXED, offer)]
         cycles = np.array([change[0] for change in changes], dtype=np.int64)
         modes = np.array([change[1] for change in changes], dtype=np.int64)
         values = np.array([change[2] for change in changes], dtype=np.int64)
         return cycles, modes, values
+
+    @staticmethod
+    def _overlay_lagging(changes, ingress, link, high):
+        """A lagging link offers the silent bound, as a silent one does, until a word ends it."""
+        for onset, finish in ingress.lagging.get(link, []):
+            first = onset - SILENCE_SLACK if high else onset + SILENCE_SLACK
+            last = finish + SILENCE_SLACK + PIPE if high else finish
+            if last <= first:
+                continue
+            resume = None
+            for change in changes:
+                if change[0] <= last:
+                    resume = change
+            kept = [change for change in changes if change[0] < first or change[0] >= last]
+            kept.append((first, SILENT, 0))
+            if resume is not None and resume[0] < last:
+                kept.append((last, resume[1], resume[2]))
+            changes = sorted(kept, key=lambda change: change[0])
+        return changes
 
     def _silent_offer(self, cycles, variant):
         shift = PIPE if variant == "high" else -PIPE
@@ -1444,6 +1543,8 @@ class Model:
             if state or (state is None and (cycle, link) not in self.refused):
                 words.append((cycle, link, value))
         ingress = Ingress(run, control, words, stim.episodes, self.capacity)
+        lag_end = run.stop if run.stop is not None else max(end, self._segment_end(run))
+        ingress.find_lagging(lag_end)
         watermark = Watermark(run, ingress, max(end, self._segment_end(run)))
         return RunResult(run=run, ingress=ingress, watermark=watermark, frames=[], table=None,
                          pairs=[], late=[], stream=[])
@@ -1456,6 +1557,17 @@ class Model:
         result.table = table
         late, stream = self._merge(run, ingress, watermark)
         result.late, result.stream = late, stream
+        held = []
+        if run.stop is not None and not run.ended_by_reset:
+            # Singles at or past the close point of the last frame never leave the merge
+            close_low, close_high = (tick * UNITS_PER_TICK + CLOSE_DELAY
+                                     for tick in run.stop_ticks())
+            for single in stream:
+                if close_low <= single.time < close_high:
+                    self.errors.append(f"single at {single.time} units may lie on either side of "
+                                       "the close point of the last frame")
+            held = [single for single in stream if single.time >= close_low]
+            stream = [single for single in stream if single.time < close_low]
         sorter = Sorter(stream, sets, self.stim.window_depth, self.stim.delay_depth)
         result.pairs = sorter.pairs
         frames = self._frames(result)
@@ -1468,13 +1580,14 @@ class Model:
             entry[1] += low if high is None else high
 
         last = len(frames) - 1
-        stop_low = None
+        stop_low = stop_high = None
         if run.stop is not None:
-            stop_low = run.stop_ticks()[0] * UNITS_PER_TICK
-        for single in stream:
+            stop_low, stop_high = (tick * UNITS_PER_TICK for tick in run.stop_ticks())
+        for single in stream + held:
             if stop_low is not None and single.time >= stop_low:
-                self.errors.append(f"single at {single.time} units reaches the sorter at or after "
-                                   "the stop time")
+                if single.time < stop_high:
+                    self.errors.append(f"single at {single.time} units may lie on either side of "
+                                       "the stop time")
                 single.frame = last
                 single.outcome = "range"
             else:
@@ -1493,12 +1606,14 @@ class Model:
             place = self._place(result, time, cycle, cycle + LANE)
             if place is not None:
                 add(place[0], link, ITEM["range" if place[1] else outcome], 1)
+        # The sorter takes singles past the stop time in the slot of the last frame
+        slot = (lambda index: min(index, last)) if stop_low is not None else (lambda index: index)
         for item, link, time in sorter.stats:
-            frame = table.index(time)
+            frame = slot(table.index(time))
             if 0 <= frame <= last:
                 add(frame, link, item, 1)
         for pair in sorter.pairs:
-            frame = table.index(pair.a.time)
+            frame = slot(table.index(pair.a.time))
             if 0 <= frame <= last:
                 frames[frame].formed += 1
         for link, time, dead, cycle in ingress.dead:
@@ -1548,6 +1663,8 @@ class Model:
             if awake:
                 awake = not any(previous - WRITE_EFFECT <= when - WRITE_NOMINAL <= single.cycle
                                 for when, _ in run.link_enable[1:])
+            if awake:
+                awake = not ingress.lagging_at(single.link, single.cycle, SILENCE_SLACK + PIPE)
             if single.time < int(low_before[number]):
                 late.append(single)
                 single.outcome = "late"
@@ -1602,9 +1719,14 @@ class Model:
         """Frame that counts an event of this time seen between two cycles, and whether as range."""
         frames = result.frames
         index = result.table.index(time)
+        run = result.run
         sure, maybe = [], []
         for frame in frames:
-            if first >= frame.opened[1] and last < frame.closed[0]:
+            closed = frame.closed[0]
+            # The last frame closes only once the merge has drained every word taken before the stop
+            if frame.truncated and first <= run.stop + WRITE_EFFECT:
+                closed = POS_INF
+            if first >= frame.opened[1] and last < closed:
                 sure.append(frame.index)
             elif not (last < frame.opened[0] or first >= frame.closed[1]):
                 maybe.append(frame.index)
@@ -1622,76 +1744,70 @@ class Model:
         return None
 
     def _silence(self, result, add):
-        """Silent ticks per frame, as a bracket from the onset and revival slack.
-
-        Reading: a cycle whose local time lies in no frame (before FRAME_START, after the stop
-        time) counts nowhere.
-        """
-        run, frames = result.run, result.frames
-        ingress = result.ingress
-        segment_end = self._segment_end(run)
+        """Silent ticks per frame, from the cycles that take words restarting the silence timer."""
+        run = result.run
+        result.silent = {}
         for link in range(run.links):
-            for low, high in self._silent_spans(run, ingress, link, segment_end):
-                for frame in frames:
-                    begin, finish = frame.start, frame.start + frame.length[1]
-                    if frame.truncated:
-                        finish = frame.start + frame.length[0]
-                    shortest = self._overlap(run, low, begin, finish)
-                    longest = self._overlap(run, high, begin, frame.start + frame.length[1])
-                    if longest:
-                        add(frame.index, link, ITEM["silent"], shortest, longest)
+            sure, possible = self._silent_cycles(result, link)
+            result.silent[link] = (sure, possible)
+            for frame in result.frames:
+                low, high = self.busy_count(result, frame, sure, possible)
+                if high:
+                    add(frame.index, link, ITEM["silent"], low, high)
 
-    @staticmethod
-    def _overlap(run, span, begin, finish):
-        first, last = span
-        if last <= first:
-            return 0
-        first_tick, last_tick = run.local(first), run.local(last)
-        return max(0, min(last_tick, finish) - max(first_tick, begin))
+    def frame_cycles(self, result, frame, end_tick=None):
+        """Cycles whose ticks a frame can count, as (surely, possibly) half-open spans.
 
-    def _silent_spans(self, run, ingress, link, segment_end):
-        """Silent spans of a link as (shortest, longest) cycle pairs."""
-        spans = []
-        accepted = ingress.accepted.get(link, [])
-        end = run.stop if run.stop is not None else (run.end or segment_end)
-        enable_changes = [(when - WRITE_NOMINAL, (mask >> link) & 1)
-                          for when, mask in run.link_enable[1:]]
-        first = accepted[0] if accepted else end
-        timeout = run.timeline_value(run.silent_timeout, run.start)
+        The frame takes the cycles whose local time lies in it while it is open. The end of a
+        truncated frame is the stop time, known from its length once the frame is seen.
+        """
+        run = result.run
+        finish = frame.start + frame.length[1]
+        shortest = frame.start + frame.length[0]
+        if end_tick is not None:
+            finish = shortest = end_tick
+        slack = 0 if self.control.local_exact(run.start) else WRITE_EFFECT
+        first, last = frame.start - run.offset, shortest - run.offset
+        sure = (max(first + slack, frame.opened[1]), min(last - slack, frame.closed[0]))
+        first, last = frame.start - run.offset, finish - run.offset
+        possible = (max(first - slack, frame.opened[0]), min(last + slack, frame.closed[1]))
+        return sure, possible
+
+    def busy_count(self, result, frame, sure, possible, end_tick=None):
+        """Busy ticks of a frame from sure and possible cycle spans, as (low, high)."""
+        window_sure, window_possible = self.frame_cycles(result, frame, end_tick)
+        return covered(sure, window_sure), covered(possible, window_possible)
+
+    def _silent_cycles(self, result, link):
+        """Silent cycles of a link as half-open spans, surely silent and possibly silent.
+
+        A cycle is silent more than SILENT_TIMEOUT cycles after the last cycle that took a word
+        restarting the timer, through the cycle that takes the next one, and from a disable until
+        the next such word. Only the first cycle of the run and LINK_ENABLE writes are bracketed.
+        """
+        run, ingress = result.run, result.ingress
+        taken = ingress.accepted.get(link, [])
+        end = self._segment_end(run) + 1
+        sure, possible = [], []
+        references = [(run.start, run.start + WRITE_EFFECT)]
+        references += [(cycle, cycle) for cycle in taken]
+        revivals = taken + [end]
+        for (early, late), revival in zip(references, revivals):
+            timeout = run.timeline_value(run.silent_timeout, late)
+            possible.append((early + timeout + 1, revival + 1))
+            sure.append((late + timeout + 1, revival + 1))
         enabled = bool(run.timeline_value(run.link_enable, run.start) >> link & 1)
-        if enabled:
-            spans.append(((min(run.start + timeout + SILENCE_SLACK, first), first),
-                          (run.start, first + SILENCE_SLACK)))
-        for previous, following in zip(accepted, accepted[1:] + [end]):
-            timeout = run.timeline_value(run.silent_timeout, previous)
-            if following - previous > timeout - SILENCE_SLACK:
-                spans.append(((previous + timeout + SILENCE_SLACK, following),
-                              (previous + timeout - SILENCE_SLACK, following + SILENCE_SLACK)))
-        for when, value in enable_changes:
-            if not value and run.start <= when < end:
-                revival = next((cycle for cycle in accepted if cycle > when), end)
-                spans.append(((when + WRITE_EFFECT + SILENCE_SLACK, revival),
-                              (when, revival + SILENCE_SLACK)))
-        if not enabled:
-            revival = next((cycle for cycle, value in enable_changes if value), end)
-            revival = next((cycle for cycle in accepted if cycle > revival), end)
-            spans.append(((run.start + WRITE_EFFECT, revival),
-                          (run.start, revival + SILENCE_SLACK)))
-        return self._merge_spans(spans)
-
-    @staticmethod
-    def _merge_spans(spans):
-        """Join overlapping spans so that no cycle counts twice."""
-        merged = []
-        for shortest, longest in sorted(spans, key=lambda span: span[1][0]):
-            if merged and longest[0] <= merged[-1][1][1]:
-                previous_short, previous_long = merged[-1]
-                merged[-1] = ((min(previous_short[0], shortest[0]) if shortest[1] > shortest[0]
-                               else previous_short[0], max(previous_short[1], shortest[1])),
-                              (previous_long[0], max(previous_long[1], longest[1])))
-            else:
-                merged.append((shortest, longest))
-        return merged
+        changes = [(run.start, run.start + WRITE_EFFECT, enabled)]
+        for when, mask in run.link_enable[1:]:
+            effect = when - WRITE_NOMINAL
+            changes.append((effect, effect + WRITE_EFFECT, bool(mask >> link & 1)))
+        for (early, late, value), following in zip(changes, changes[1:] + [(end, end, True)]):
+            if value:
+                continue
+            revival = next((cycle for cycle in taken if cycle >= following[0]), end)
+            possible.append((early, revival + 1))
+            sure.append((late, revival + 1))
+        return union(sure), union(possible)
 
     def _episodes(self, result, add):
         """FIFO-full ticks of the blocked-merge bursts."""
@@ -1721,12 +1837,23 @@ class Model:
     def frames(self):
         return [frame for result in self.results for frame in result.frames]
 
+    def result_of(self, frame):
+        return next(result for result in self.results if result.run.number == frame.run)
+
+    def silent_ticks(self, frame, link, end_tick):
+        """Silent ticks of a truncated frame once its stop time is known."""
+        result = self.result_of(frame)
+        sure, possible = result.silent[link]
+        return self.busy_count(result, frame, sure, possible, end_tick)
+
     def pairs(self):
         """(record, frame, required) for every accepted pair."""
         listed = []
         for result in self.results:
             for pair in result.pairs:
                 index = result.table.index(pair.a.time)
+                if result.run.stop is not None and not result.run.ended_by_reset:
+                    index = min(index, len(result.frames) - 1)
                 frame = result.frames[index] if 0 <= index < len(result.frames) else None
                 listed.append((pair.record(), frame, bool(frame and frame.required)))
         return listed
