@@ -319,11 +319,24 @@ when the delay line is full, when its delayed window would open before the previ
 Records
 ~~~~~~~
 
-Records are formed as follows. Under ``all``, a prompt pair is formed as soon as its later single arrives.
-Under ``discard`` and ``highest``, the pair is formed when the window is resolved. Up to four pair records
-can be formed in one cycle, and one per cycle goes to the list-mode ring. Pairs beyond that, and pairs that
-find the record queue full, are dropped and counted under ``lost_buffer`` in the frame of the earlier single.
-The sorter never waits for the host.
+Under ``all``, a pair is formed as soon as its later single arrives, so one arrival forms all of its prompt
+and delayed pairs in the same cycle. Under ``discard`` and ``highest``, the pair is formed when the window is
+resolved. The sorter sends one pair record per cycle towards the list-mode ring and never waits for the host.
+
+Pairs formed at arrival wait in the sorter's record queue, which holds up to 26 pairs. In every cycle in
+which the queue holds a pair, one pair leaves it. The pairs of one arrival are then kept together if, added
+to the pairs the queue still holds, they make 26 or fewer. Otherwise every pair of that arrival is lost and
+counted under ``lost_buffer`` in the frame of its own earlier single. Pairs formed at a window close are
+never lost. They wait until the queue holds fewer than 26 pairs, and once in the queue they count towards
+the 26.
+
+Cycles are counted where the sorter pairs the singles. The sorter takes at most one stream item per cycle,
+so a single that comes k items after another arrives at least k cycles after it. If the queue holds L pairs
+after an arrival, the next arrival d cycles later finds max(L - d, 0) pairs held. No pair is lost while
+every arrival forms at most 26 pairs and comes at least as many cycles after the previous pair-forming
+arrival as that one formed pairs. For example, arrivals with 10 pairs every 10 cycles lose nothing.
+Arrivals with 10 pairs every 8 cycles find 0, 2, 4 and so on up to 16 pairs held, so the first nine are
+kept and then every fifth arrival is lost, starting with the tenth.
 
 Statistics count pairs, not records: every accepted pair counts, whether its record is written or lost.
 
