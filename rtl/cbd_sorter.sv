@@ -159,6 +159,8 @@ module cbd_sorter
   logic [NUM_SLOTS-1:0][WINDOW_DEPTH-1:0] delayed_shares;
   logic                                  records_idle;
   logic                                  close_room;
+  logic [WINDOW_DEPTH-1:0]               prompt_keep;
+  logic [WINDOW_DEPTH-1:0]               delayed_keep;
   logic                                  stats_busy;
   logic                                  stats_idle;
   pair_record_t                          rec;
@@ -399,6 +401,7 @@ module cbd_sorter
       .i_latch_clock   (w_item_r.clock_wmark),
       .i_latch_era     (w_item_r.era_wmark),
       .i_hold          (!close_room),
+      .i_keep          (prompt_keep),
       .o_full          (p_full),
       .o_closing       (p_closing),
       .o_saturated     (p_saturated),
@@ -444,6 +447,7 @@ module cbd_sorter
       .i_latch_clock   (w_item_r.clock_wmark),
       .i_latch_era     (w_item_r.era_wmark),
       .i_hold          (!close_room),
+      .i_keep          (delayed_keep),
       .o_full          (d_full),
       .o_closing       (d_closing),
       .o_saturated     (d_saturated),
@@ -498,6 +502,8 @@ module cbd_sorter
       .o_rec_slot        (o_rec_slot),
       .o_rec_loss        (o_rec_loss),
       .o_close_room      (close_room),
+      .o_prompt_keep     (prompt_keep),
+      .o_delayed_keep    (delayed_keep),
       .o_idle            (records_idle)
   );
 
@@ -569,30 +575,10 @@ module cbd_sorter
   assign o_marker_kind  = marker_kind_r;
 
 `ifndef SYNTHESIS
-  // Arrival records read their earlier singles from the windows two cycles later, and a
-  // window closes no sooner than three cycles after its last join.
-  logic [WINDOW_DEPTH-1:0] p_pairs_d1_r;
-  logic [WINDOW_DEPTH-1:0] p_pairs_d2_r;
-  logic [WINDOW_DEPTH-1:0] d_pairs_d1_r;
-  logic [WINDOW_DEPTH-1:0] d_pairs_d2_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_start) begin
-      p_pairs_d1_r <= '0;
-      p_pairs_d2_r <= '0;
-      d_pairs_d1_r <= '0;
-      d_pairs_d2_r <= '0;
-    end else begin
-      p_pairs_d1_r <= final_join ? p_pairs : '0;
-      p_pairs_d2_r <= p_pairs_d1_r;
-      d_pairs_d1_r <= final_join ? d_pairs : '0;
-      d_pairs_d2_r <= d_pairs_d1_r;
-    end
-  end
-
-  a_earlier_singles_held :
+  // Arrival records read their earlier singles from the windows, which keep those entries
+  a_kept_entries_live :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_start)
-      ((p_pairs_d2_r & ~p_live) == '0) && ((d_pairs_d2_r & ~d_live) == '0));
+      ((prompt_keep & ~p_live) == '0) && ((delayed_keep & ~d_live) == '0));
 
   a_one_move_per_cycle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_start) move |-> head_valid[0]);

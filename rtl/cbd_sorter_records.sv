@@ -1,13 +1,13 @@
-// Pair record queue. Pairs formed at a window close and up to four of those formed when a
-// single arrives enter a queue that takes four records a cycle and sends one a cycle. Closes
-// wait for room, so only pairs formed at arrival are ever lost, each counted in its own frame
-// slot, and the losses leave one slot per cycle in turn.
+// Pair record queue. An arrival's pairs enter as one entry holding the window entry flags and the
+// later single, and a close record enters as an entry of its own. The queue sends one pair a cycle,
+// reading the earlier single straight from its window entry, which the windows keep open until
+// then. A level count of the pairs held decides at once whether an arrival is kept or lost whole.
 module cbd_sorter_records
   import cbd_pkg::*;
   import cbd_sorter_pkg::*;
 #(
     parameter int DEPTH = 32,
-    parameter int QUEUE_DEPTH = 16
+    parameter int QUEUE_DEPTH = 32
 ) (
     input  logic                            i_clk,
     input  logic                            i_rst_n,
@@ -38,30 +38,36 @@ module cbd_sorter_records
     output fslot_t                          o_rec_slot,
     output record_loss_t                    o_rec_loss,
     output logic                            o_close_room,
+    output logic [DEPTH-1:0]                o_prompt_keep,
+    output logic [DEPTH-1:0]                o_delayed_keep,
     output logic                            o_idle
 );
 
-  localparam int LANES = 4;
   localparam int CLOSE_LANES = 2;
-  localparam int SOURCES = CLOSE_LANES + LANES;
+  localparam int SOURCES = CLOSE_LANES + 1;
   localparam int PAIRS = 2 * DEPTH;
-  localparam int RANK_W = 3;
-  localparam logic [RANK_W-1:0] RANK_CAP = RANK_W'(LANES + 1);
-  localparam int TOTAL_W = $clog2(PAIRS + 1);
+  localparam int PAIR_INDEX_W = $clog2(PAIRS);
+  localparam int PAIR_COUNT_W = $clog2(PAIRS + 1);
   localparam int QPTR_W = $clog2(QUEUE_DEPTH);
-  localparam int QCOUNT_W = $clog2(QUEUE_DEPTH + 1);
+  localparam int LEVEL_W = $clog2(QUEUE_DEPTH + 1);
   localparam int SOURCE_W = $clog2(SOURCES + 1);
+  localparam int PAYLOAD_W = (RECORD_W > 2 * PAIRS) ? RECORD_W : 2 * PAIRS;
 
   // Room kept for the records of closes already under way, three stages in each window
   localparam int CLOSE_RESERVE = 3 * CLOSE_LANES;
   localparam int ARRIVAL_LIMIT = QUEUE_DEPTH - CLOSE_RESERVE;
 
+  // A close record, or an arrival with {multiple, pairs} in the payload
   typedef struct packed {
-    pair_record_t record;
-    fslot_t       slot;
-  } queued_t;
+    logic                 closed;
+    logic [PAYLOAD_W-1:0] payload;
+    hit_t                 hit;
+    clock_t               clock;
+    fslot_t               slot;
+    logic [PAIR_COUNT_W-1:0]   count;
+  } entry_t;
 
-  // Ranking
+  // Pair counts
   logic                                r1_valid_r;
   logic [NUM_SLOTS-1:0][DEPTH-1:0]     r1_prompt_r;
   logic [NUM_SLOTS-1:0][DEPTH-1:0]     r1_delayed_r;
@@ -69,42 +75,63 @@ module cbd_sorter_records
   hit_t                                r1_hit_r;
   clock_t                              r1_clock_r;
   logic [PAIRS-1:0]                    r1_pairs;
-  logic [PAIRS-1:0][RANK_W-1:0]        r1_rank;
-  logic [LANES-1:0][PAIRS-1:0]         r1_select;
-  logic [NUM_SLOTS-1:0][TOTAL_W-1:0]   r1_total;
+  logic [NUM_SLOTS-1:0][PAIR_COUNT_W-1:0]   r1_total;
+  logic [PAIR_COUNT_W-1:0]                  r1_count;
 
-  // Records
+  // Admission
   logic                                r2_valid_r;
-  logic [LANES-1:0][PAIRS-1:0]         r2_select_r;
-  logic [NUM_SLOTS-1:0][TOTAL_W-1:0]   r2_total_r;
+  logic [PAIRS-1:0]                    r2_pairs_r;
   logic [PAIRS-1:0]                    r2_multiple_r;
   hit_t                                r2_hit_r;
   clock_t                              r2_clock_r;
-  logic [LANES-1:0]                    r2_lane_valid;
-  member_t [LANES-1:0]                 r2_earlier;
-  clock_t [LANES-1:0]                  r2_start;
-  pair_record_t [LANES-1:0]            r2_rec;
-  logic [NUM_SLOTS-1:0][TOTAL_W-1:0]   r2_left;
+  logic [NUM_SLOTS-1:0][PAIR_COUNT_W-1:0]   r2_total_r;
+  logic [PAIR_COUNT_W-1:0]                  r2_count_r;
+  logic [LEVEL_W-1:0]                  held;
+  logic                                admit;
+  logic [NUM_SLOTS-1:0][LOST_COUNT_W-1:0] lost_now;
 
-  // Enqueue
-  logic                                e_valid_r;
-  logic [SOURCES-1:0]                  e_source_valid_r;
-  queued_t [SOURCES-1:0]               e_source_r;
-  logic [NUM_SLOTS-1:0][TOTAL_W-1:0]   e_left_r;
-  logic [QCOUNT_W-1:0]                 e_closes;
-  logic [QCOUNT_W-1:0]                 e_kept;
-  logic [SOURCE_W-1:0]                 e_limit;
-  logic [SOURCES-1:0][SOURCE_W-1:0]    e_position;
-  logic [SOURCES-1:0]                  e_accept;
-  logic [SOURCE_W-1:0]                 e_accepted;
-  logic [NUM_SLOTS-1:0][LOST_COUNT_W-1:0] e_lost;
-
-  // Queue and loss counts
-  queued_t                             queue_r [QUEUE_DEPTH];
+  // Queue
+  entry_t                              queue_r [QUEUE_DEPTH];
+  logic [QUEUE_DEPTH-1:0]              used_r;
   logic [QPTR_W-1:0]                   wr_ptr_r;
   logic [QPTR_W-1:0]                   rd_ptr_r;
-  logic [QCOUNT_W-1:0]                 count_r;
-  logic                                pop;
+  logic [LEVEL_W-1:0]                  level_r;
+  logic [SOURCES-1:0]                  push;
+  entry_t [SOURCES-1:0]                push_entry;
+  logic [SOURCES-1:0][QPTR_W-1:0]      push_ptr;
+  logic [SOURCE_W-1:0]                 pushes;
+  logic [PAIRS-1:0]                    refs;
+  logic [PAIRS-1:0]                    refs_r;
+
+  // Head
+  logic                                drain;
+  entry_t                              head;
+  logic [PAIRS-1:0]                    head_pairs;
+  logic [PAIRS-1:0]                    head_multiple;
+  logic [PAIRS-1:0]                    remaining;
+  logic [PAIRS-1:0]                    below;
+  logic [PAIRS-1:0]                    lowest;
+  logic [PAIR_INDEX_W-1:0]             lowest_index;
+  logic                                last;
+  logic [PAIRS-1:0]                    done_r;
+  logic [PAIR_COUNT_W-1:0]                  taken_r;
+
+  // Read of the earlier single, then the record
+  logic                                s1_valid_r;
+  logic                                s1_closed_r;
+  pair_record_t                        s1_rec_r;
+  fslot_t                              s1_slot_r;
+  logic [PAIR_INDEX_W-1:0]             s1_index_r;
+  logic                                s1_multiple_r;
+  hit_t                                s1_hit_r;
+  clock_t                              s1_clock_r;
+  logic                                s1_delayed;
+  logic [$clog2(DEPTH)-1:0]            s1_entry;
+  member_t                             s1_earlier;
+  clock_t                              s1_start;
+  pair_record_t                        s1_rec;
+  fslot_t                              s1_slot;
+
   logic                                rec_valid_r;
   pair_record_t                        rec_r;
   fslot_t                              rec_slot_r;
@@ -112,7 +139,7 @@ module cbd_sorter_records
   logic [$clog2(NUM_SLOTS)-1:0]        turn_r;
   record_loss_t                        loss_r;
 
-  // Ranking stage
+  // Count stage
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_start) begin
       r1_valid_r <= 1'b0;
@@ -136,37 +163,13 @@ module cbd_sorter_records
     for (int slot = 0; slot < NUM_SLOTS; slot++) begin
       r1_pairs[DEPTH-1:0]     = r1_pairs[DEPTH-1:0] | r1_prompt_r[slot];
       r1_pairs[PAIRS-1:DEPTH] = r1_pairs[PAIRS-1:DEPTH] | r1_delayed_r[slot];
-      r1_total[slot]          = TOTAL_W'(count_ones(ONES_IN'({r1_delayed_r[slot],
+      r1_total[slot]          = PAIR_COUNT_W'(count_ones(ONES_IN'({r1_delayed_r[slot],
                                                              r1_prompt_r[slot]})));
     end
+    r1_count = PAIR_COUNT_W'(count_ones(ONES_IN'(r1_pairs)));
   end
 
-  // Running count of pairs up to each position, saturated, in log depth
-  always_comb begin
-    logic [PAIRS-1:0][RANK_W-1:0] level;
-    for (int position = 0; position < PAIRS; position++) begin
-      level[position] = RANK_W'(r1_pairs[position]);
-    end
-    for (int step = 1; step < PAIRS; step = step * 2) begin
-      logic [PAIRS-1:0][RANK_W-1:0] next;
-      for (int position = 0; position < PAIRS; position++) begin
-        next[position] = level[position];
-        if (position >= step) begin
-          next[position] = (32'(level[position]) + 32'(level[position-step]) > 32'(RANK_CAP)) ?
-                           RANK_CAP : level[position] + level[position-step];
-        end
-      end
-      level = next;
-    end
-    r1_rank = level;
-    for (int lane = 0; lane < LANES; lane++) begin
-      for (int position = 0; position < PAIRS; position++) begin
-        r1_select[lane][position] = r1_pairs[position] && (r1_rank[position] == RANK_W'(lane + 1));
-      end
-    end
-  end
-
-  // Record stage
+  // Admission stage
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_start) begin
       r2_valid_r <= 1'b0;
@@ -177,135 +180,188 @@ module cbd_sorter_records
 
   always_ff @(posedge i_clk) begin
     if (r1_valid_r) begin
-      r2_select_r   <= r1_select;
-      r2_total_r    <= r1_total;
+      r2_pairs_r    <= r1_pairs;
       r2_multiple_r <= r1_multiple_r;
       r2_hit_r      <= r1_hit_r;
       r2_clock_r    <= r1_clock_r;
+      r2_total_r    <= r1_total;
+      r2_count_r    <= r1_count;
     end
   end
+
+  // One pair leaves whenever any is held, and close records count before the arrival
+  assign drain = level_r != '0;
+  assign held  = level_r - LEVEL_W'(drain) + LEVEL_W'(i_close_valid[0]) +
+                 LEVEL_W'(i_close_valid[1]);
+  assign admit = r2_valid_r && (32'(held) + 32'(r2_count_r) <= ARRIVAL_LIMIT);
 
   always_comb begin
-    for (int lane = 0; lane < LANES; lane++) begin
-      r2_lane_valid[lane] = r2_valid_r && (|r2_select_r[lane]);
-      r2_earlier[lane]    = '0;
-      r2_start[lane]      = '0;
-      for (int entry = 0; entry < DEPTH; entry++) begin
-        if (r2_select_r[lane][entry]) begin
-          r2_earlier[lane] = r2_earlier[lane] | i_prompt_members[entry];
-          r2_start[lane]   = r2_start[lane] | i_prompt_starts[entry];
-        end
-        if (r2_select_r[lane][DEPTH+entry]) begin
-          r2_earlier[lane] = r2_earlier[lane] | i_delayed_members[entry];
-          r2_start[lane]   = r2_start[lane] | i_delayed_starts[entry];
-        end
-      end
-
-      r2_rec[lane]           = '0;
-      r2_rec[lane].kind      = (|r2_select_r[lane][PAIRS-1:DEPTH]) ? REC_DELAYED : REC_PROMPT;
-      r2_rec[lane].multiple  = |(r2_select_r[lane] & r2_multiple_r);
-      r2_rec[lane].energy_b  = r2_hit_r.energy;
-      r2_rec[lane].energy_a  = r2_earlier[lane].hit.energy;
-      r2_rec[lane].module_b  = r2_hit_r.module_id;
-      r2_rec[lane].module_a  = r2_earlier[lane].hit.module_id;
-      r2_rec[lane].crystal_b = r2_hit_r.crystal;
-      r2_rec[lane].crystal_a = r2_earlier[lane].hit.crystal;
-      r2_rec[lane].offset    = window_offset(r2_clock_r, r2_start[lane]);
-      r2_rec[lane].time_a    = r2_earlier[lane].timestamp;
-    end
-
     for (int slot = 0; slot < NUM_SLOTS; slot++) begin
-      r2_left[slot] = r2_valid_r ? r2_total_r[slot] : '0;
-      for (int lane = 0; lane < LANES; lane++) begin
-        if (r2_lane_valid[lane] && r2_earlier[lane].slot == fslot_t'(slot)) begin
-          r2_left[slot] = r2_left[slot] - 1'b1;
-        end
-      end
+      lost_now[slot] = (r2_valid_r && !admit) ? LOST_COUNT_W'(r2_total_r[slot]) : '0;
     end
   end
 
-  // Enqueue stage, closes first
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_start) begin
-      e_valid_r        <= 1'b0;
-      e_source_valid_r <= '0;
-    end else begin
-      e_valid_r        <= r2_valid_r || (|i_close_valid);
-      e_source_valid_r <= {r2_lane_valid, i_close_valid};
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
+  // Queue writes, closes first
+  always_comb begin
+    logic [QPTR_W-1:0] ahead;
+    push = {admit, i_close_valid};
     for (int lane = 0; lane < CLOSE_LANES; lane++) begin
-      e_source_r[lane] <= '{record: i_close_rec[lane], slot: i_close_slot[lane]};
+      push_entry[lane] = '{closed: 1'b1, payload: PAYLOAD_W'(i_close_rec[lane]), hit: '0,
+                           clock: '0, slot: i_close_slot[lane], count: PAIR_COUNT_W'(1)};
     end
-    for (int lane = 0; lane < LANES; lane++) begin
-      e_source_r[CLOSE_LANES+lane] <= '{record: r2_rec[lane], slot: r2_earlier[lane].slot};
-    end
-    e_left_r <= r2_left;
-  end
-
-  // Closes always go in, and pairs formed at arrival take what room is left below the reserve
-  assign pop      = count_r != '0;
-  assign e_closes = QCOUNT_W'(e_source_valid_r[0]) + QCOUNT_W'(e_source_valid_r[1]);
-  assign e_kept   = count_r - QCOUNT_W'(pop) + e_closes;
-
-  always_comb begin
-    if (32'(e_kept) >= ARRIVAL_LIMIT) begin
-      e_limit = SOURCE_W'(e_closes);
-    end else if (32'(e_closes) + ARRIVAL_LIMIT - 32'(e_kept) >= LANES) begin
-      e_limit = SOURCE_W'(LANES);
-    end else begin
-      e_limit = SOURCE_W'(32'(e_closes) + ARRIVAL_LIMIT - 32'(e_kept));
-    end
-  end
-
-  always_comb begin
-    logic [SOURCE_W-1:0] ahead;
-    ahead     = '0;
-    e_accepted = '0;
+    push_entry[CLOSE_LANES] = '{closed: 1'b0, payload: PAYLOAD_W'({r2_multiple_r, r2_pairs_r}),
+                                hit: r2_hit_r, clock: r2_clock_r, slot: '0,
+                                count: r2_count_r};
+    ahead  = wr_ptr_r;
+    pushes = '0;
     for (int source = 0; source < SOURCES; source++) begin
-      e_position[source] = ahead;
-      e_accept[source]   = e_source_valid_r[source] && (ahead < e_limit);
-      ahead             = ahead + SOURCE_W'(e_source_valid_r[source]);
-      e_accepted         = e_accepted + SOURCE_W'(e_accept[source]);
+      push_ptr[source] = ahead;
+      ahead            = ahead + QPTR_W'(push[source]);
+      pushes           = pushes + SOURCE_W'(push[source]);
     end
+  end
 
-    for (int slot = 0; slot < NUM_SLOTS; slot++) begin
-      e_lost[slot] = e_valid_r ? LOST_COUNT_W'(e_left_r[slot]) : '0;
-      for (int source = 0; source < SOURCES; source++) begin
-        if (e_source_valid_r[source] && !e_accept[source] &&
-            e_source_r[source].slot == fslot_t'(slot)) begin
-          e_lost[slot] = e_lost[slot] + 1'b1;
-        end
+  always_ff @(posedge i_clk) begin
+    for (int source = 0; source < SOURCES; source++) begin
+      if (push[source]) begin
+        queue_r[push_ptr[source]] <= push_entry[source];
       end
     end
   end
 
-  // Queue
+  // Head entry, one pair a cycle in entry order
+  assign head          = queue_r[rd_ptr_r];
+  assign head_pairs    = head.payload[PAIRS-1:0];
+  assign head_multiple = head.payload[2*PAIRS-1:PAIRS];
+  assign remaining     = head_pairs & ~done_r;
+
+  always_comb begin
+    below = {remaining[PAIRS-2:0], 1'b0};
+    for (int step = 1; step < PAIRS; step = step * 2) begin
+      logic [PAIRS-1:0] next;
+      next = below;
+      for (int position = step; position < PAIRS; position++) begin
+        next[position] = below[position] | below[position-step];
+      end
+      below = next;
+    end
+    lowest       = remaining & ~below;
+    lowest_index = '0;
+    for (int position = 0; position < PAIRS; position++) begin
+      if (lowest[position]) begin
+        lowest_index = lowest_index | PAIR_INDEX_W'(position);
+      end
+    end
+  end
+
+  assign last = head.closed || (taken_r + 1'b1 == head.count);
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_start) begin
-      wr_ptr_r    <= '0;
-      rd_ptr_r    <= '0;
-      count_r     <= '0;
+      used_r   <= '0;
+      wr_ptr_r <= '0;
+      rd_ptr_r <= '0;
+      level_r  <= '0;
+      done_r   <= '0;
+      taken_r  <= '0;
+    end else begin
+      for (int source = 0; source < SOURCES; source++) begin
+        if (push[source]) begin
+          used_r[push_ptr[source]] <= 1'b1;
+        end
+      end
+      if (drain && last) begin
+        used_r[rd_ptr_r] <= 1'b0;
+      end
+      wr_ptr_r <= wr_ptr_r + QPTR_W'(pushes);
+      rd_ptr_r <= rd_ptr_r + QPTR_W'(drain && last);
+      level_r  <= held + (admit ? LEVEL_W'(r2_count_r) : '0);
+      if (drain) begin
+        done_r  <= last ? '0 : done_r | lowest;
+        taken_r <= last ? '0 : taken_r + 1'b1;
+      end
+    end
+  end
+
+  // Window entries named by an arrival still queued, or on the way in, stay open. The
+  // registered part lags a cycle, which only keeps an entry a cycle longer.
+  always_comb begin
+    refs = r2_valid_r ? r2_pairs_r : '0;
+    for (int position = 0; position < QUEUE_DEPTH; position++) begin
+      if (used_r[position] && !queue_r[position].closed) begin
+        refs = refs | queue_r[position].payload[PAIRS-1:0];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_start) begin
+      refs_r <= '0;
+    end else begin
+      refs_r <= refs;
+    end
+  end
+
+  assign {o_delayed_keep, o_prompt_keep} = refs_r | (r1_valid_r ? r1_pairs : '0) |
+                                           (r2_valid_r ? r2_pairs_r : '0);
+
+  // Earlier single read
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_start) begin
+      s1_valid_r <= 1'b0;
+    end else begin
+      s1_valid_r <= drain;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (drain) begin
+      s1_closed_r   <= head.closed;
+      s1_rec_r      <= head.payload[RECORD_W-1:0];
+      s1_slot_r     <= head.slot;
+      s1_index_r    <= lowest_index;
+      s1_multiple_r <= |(head_multiple & lowest);
+      s1_hit_r      <= head.hit;
+      s1_clock_r    <= head.clock;
+    end
+  end
+
+  assign s1_delayed = s1_index_r[PAIR_INDEX_W-1];
+  assign s1_entry   = s1_index_r[PAIR_INDEX_W-2:0];
+  assign s1_earlier = s1_delayed ? i_delayed_members[s1_entry] : i_prompt_members[s1_entry];
+  assign s1_start   = s1_delayed ? i_delayed_starts[s1_entry] : i_prompt_starts[s1_entry];
+
+  always_comb begin
+    s1_rec           = '0;
+    s1_rec.kind      = s1_delayed ? REC_DELAYED : REC_PROMPT;
+    s1_rec.multiple  = s1_multiple_r;
+    s1_rec.energy_b  = s1_hit_r.energy;
+    s1_rec.energy_a  = s1_earlier.hit.energy;
+    s1_rec.module_b  = s1_hit_r.module_id;
+    s1_rec.module_a  = s1_earlier.hit.module_id;
+    s1_rec.crystal_b = s1_hit_r.crystal;
+    s1_rec.crystal_a = s1_earlier.hit.crystal;
+    s1_rec.offset    = window_offset(s1_clock_r, s1_start);
+    s1_rec.time_a    = s1_earlier.timestamp;
+    s1_slot          = s1_earlier.slot;
+    if (s1_closed_r) begin
+      s1_rec  = s1_rec_r;
+      s1_slot = s1_slot_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_start) begin
       rec_valid_r <= 1'b0;
     end else begin
-      wr_ptr_r    <= wr_ptr_r + QPTR_W'(e_accepted);
-      rd_ptr_r    <= rd_ptr_r + QPTR_W'(pop);
-      count_r     <= count_r + QCOUNT_W'(e_accepted) - QCOUNT_W'(pop);
-      rec_valid_r <= pop;
+      rec_valid_r <= s1_valid_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    for (int source = 0; source < SOURCES; source++) begin
-      if (e_accept[source]) begin
-        queue_r[wr_ptr_r+QPTR_W'(e_position[source])] <= e_source_r[source];
-      end
-    end
-    if (pop) begin
-      rec_r      <= queue_r[rd_ptr_r].record;
-      rec_slot_r <= queue_r[rd_ptr_r].slot;
+    if (s1_valid_r) begin
+      rec_r      <= s1_rec;
+      rec_slot_r <= s1_slot;
     end
   end
 
@@ -321,42 +377,52 @@ module cbd_sorter_records
                   count: lost_r[turn_r]};
       for (int slot = 0; slot < NUM_SLOTS; slot++) begin
         if (slot == 32'(turn_r)) begin
-          lost_r[slot] <= e_lost[slot];
+          lost_r[slot] <= lost_now[slot];
         end else begin
-          lost_r[slot] <= lost_r[slot] + e_lost[slot];
+          lost_r[slot] <= lost_r[slot] + lost_now[slot];
         end
       end
     end
   end
 
-  assign o_rec_valid = rec_valid_r;
-  assign o_rec       = rec_r;
-  assign o_rec_slot  = rec_slot_r;
-  assign o_rec_loss  = loss_r;
-  assign o_close_room = 32'(count_r) <= ARRIVAL_LIMIT;
-  assign o_idle       = !r1_valid_r && !r2_valid_r && !e_valid_r && (count_r == '0) &&
+  assign o_rec_valid  = rec_valid_r;
+  assign o_rec        = rec_r;
+  assign o_rec_slot   = rec_slot_r;
+  assign o_rec_loss   = loss_r;
+  assign o_close_room = 32'(level_r) < ARRIVAL_LIMIT;
+  assign o_idle       = !r1_valid_r && !r2_valid_r && (level_r == '0) && !s1_valid_r &&
                         (lost_r == '0);
 
 `ifndef SYNTHESIS
   a_queue_depth_power_of_two :
   assert property (@(posedge i_clk) (QUEUE_DEPTH & (QUEUE_DEPTH - 1)) == 0);
 
-  a_count_in_range :
+  a_level_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_start)
-      32'(count_r) <= QUEUE_DEPTH);
+      32'(level_r) <= QUEUE_DEPTH);
 
-  a_at_most_lanes :
+  a_push_to_free_entry :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_start)
-      32'(e_accepted) <= LANES);
+      (push[0] -> !used_r[push_ptr[0]]) && (push[1] -> !used_r[push_ptr[1]]) &&
+      (push[2] -> !used_r[push_ptr[2]]));
 
-  a_closes_never_lost :
+  a_head_used_when_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_start)
-      e_accept[CLOSE_LANES-1:0] == e_source_valid_r[CLOSE_LANES-1:0]);
+      drain |-> used_r[rd_ptr_r] && (head.closed || (|remaining)));
+
+  a_level_empty_with_queue :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_start)
+      (level_r == '0) |-> (used_r == '0));
+
+  // The entry read this cycle was still named in the queue when its close could have issued
+  a_read_entry_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_start)
+      s1_valid_r && !s1_closed_r |-> refs_r[s1_index_r]);
 
   // Losses leave every fourth cycle at the latest, far below the count width
   a_loss_fits :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_start)
-      32'(lost_r[turn_r]) < (1 << LOST_COUNT_W) - 4 * (PAIRS + CLOSE_LANES));
+      32'(lost_r[turn_r]) < (1 << LOST_COUNT_W) - 4 * PAIRS);
 `endif
 
 endmodule

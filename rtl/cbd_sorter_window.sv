@@ -37,8 +37,9 @@ module cbd_sorter_window
     input  clock_t                              i_latch_clock,
     input  era_t                                i_latch_era,
 
-    // No room for the records of another close
+    // No room for the records of another close, and entries whose arrival records are queued
     input  logic                                i_hold,
+    input  logic [DEPTH-1:0]                    i_keep,
 
     // Occupancy
     output logic                                o_full,
@@ -296,7 +297,7 @@ module cbd_sorter_window
   assign unissued    = alloc_ptr_r - issue_ptr_r;
   assign issue_index = issue_ptr_r[INDEX_W-1:0];
   assign head_due    = (unissued != '0) && due_r[issue_index];
-  assign issue       = head_due && !i_hold;
+  assign issue       = head_due && !i_hold && !i_keep[issue_index];
 
   // Close stage 1, partner and table lookup
   always_ff @(posedge i_clk) begin
@@ -443,6 +444,11 @@ module cbd_sorter_window
   a_no_join_while_closing :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_start)
       k1_valid_r |-> !candidate[k1_index_r]);
+
+  // Records still to be read name only entries that are open or not yet freed
+  a_kept_entry_not_closing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_start)
+      (k1_valid_r |-> !i_keep[k1_index_r]) and (k2_valid_r |-> !i_keep[k2_index_r]));
 
   a_no_count_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_start)
