@@ -166,8 +166,19 @@ on the live singles. A delayed window that cannot open (delay line full, delayed
 decreased ``DELAY``) is skipped and counted. The stream never waits for it, because W travels with the
 stream and a stall there would never end.
 
-Pair records go through a queue that takes up to four per cycle and sends one per cycle to the DMA. The
-sorter never waits for the DMA. Extra records are dropped and counted.
+Pair records go through a record queue that sends one record per cycle to the DMA and never waits for
+it. Under all pairs a single can pair with every open prompt and delayed window at once, so we don't build
+its records when it arrives. The queue takes the arrival as one entry, holding the window entry flags of
+its pairs and its own fields, and the output stage builds one record per cycle from the head entry. It
+reads the earlier single straight from its window entry, so the window does not issue that entry's close
+while a queued arrival still names it. The held close only delays outcomes. It holds up the stream only
+when a window buffer is full and its oldest close is the one held. A record formed at a close is a queue
+entry of its own.
+
+A count of the pairs held decides in one cycle whether an arrival is kept, and an arrival is kept or lost
+whole, so losses follow from the pairs ahead of it as the interface specification states. The queue has
+32 entries. Arrivals may fill all but six, which are kept for the records of closes already under way
+(three stages in each window), and a close only issues while the arrivals' share is not full.
 
 Output DMA
 ----------

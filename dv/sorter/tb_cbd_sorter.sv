@@ -265,6 +265,7 @@ module tb_cbd_sorter;
     bit              have_push;
     longint unsigned last_start;
     bit              paired[int];
+    int              arrival_pairs[int];
     bit              geometry[int];
     bit              multiple[int];
 
@@ -386,6 +387,7 @@ module tb_cbd_sorter;
           if (earlier == 0 || x.energy > d.best.energy) d.best = x;
           if (d.policy == POLICY_ALL && accepts(d.s.module_id, x.module_id)) begin
             add_pair(REC_DELAYED, d.s, x, x.t - d.start, earlier >= 1);
+            arrival_pairs[x.id] = arrival_pairs.exists(x.id) ? arrival_pairs[x.id] + 1 : 1;
             d.pair_count++;
             if (x.module_id != d.s.module_id) add_stat(STAT_DELAYEDS, x.module_id, d.s.slot, 1);
           end
@@ -407,6 +409,7 @@ module tb_cbd_sorter;
               paired[p.s.id] = 1'b1;
               paired[x.id]   = 1'b1;
               add_pair(REC_PROMPT, p.s, x, x.t - p.start, earlier >= 1);
+              arrival_pairs[x.id] = arrival_pairs.exists(x.id) ? arrival_pairs[x.id] + 1 : 1;
               p.pair_count++;
               if (x.module_id != p.s.module_id) add_stat(STAT_PROMPTS, x.module_id, p.s.slot, 1);
             end
@@ -507,6 +510,7 @@ module tb_cbd_sorter;
   int        first_take;
   int        last_take;
   int        stall_cycles;
+  int        take_cycles[$];
 
   function automatic acq_set_t to_acq(settings_s set);
     acq_set_t acq;
@@ -552,6 +556,7 @@ module tb_cbd_sorter;
       waiting = in_valid && !in_ready;
       if (in_valid && in_ready) begin
         if (first_take < 0) first_take = cycle;
+        take_cycles.push_back(cycle);
         last_take = cycle;
         drive_index++;
       end
@@ -764,17 +769,19 @@ module tb_cbd_sorter;
   endfunction
 
   // Hazards the cases must reach, counted in cycles over the whole run
-  localparam int HAZARDS = 13;
+  localparam int HAZARDS = 14;
   string hazard_names[HAZARDS] = '{
       "delayed window moved in", "delayed window buffer full", "delay line full",
       "delayed window out of order", "prompt window full", "wait for a prompt close",
       "wait for a delayed close", "second due delayed window", "pair count spilled",
       "share held for the port", "close held for record room", "stream era stepped",
-      "apply marker left"};
+      "apply marker left", "close held for a queued record"};
   int hazard_cycles[HAZARDS];
   logic [HAZARDS-1:0] hazard_now;
 
   assign hazard_now = {
+      (u_dut.u_prompt.head_due && u_dut.prompt_keep[u_dut.u_prompt.issue_index]) ||
+          (u_dut.u_delayed.head_due && u_dut.delayed_keep[u_dut.u_delayed.issue_index]),
       u_dut.marker_emit && u_dut.w_item_r.kind == ITEM_APPLY,
       u_dut.w_advance && u_dut.w_item_r.era_wmark != u_dut.w_item_r.era_before,
       u_dut.u_prompt.head_due && !u_dut.close_room,
@@ -823,6 +830,7 @@ module tb_cbd_sorter;
     first_take   = -1;
     last_take    = -1;
     stall_cycles = 0;
+    take_cycles  = {};
     driving      = 1'b1;
   endtask
 
@@ -1020,6 +1028,84 @@ module tb_cbd_sorter;
     run_case(0, 1);
   endtask
 
+  // Arrivals with six to ten pairs each, one every `spacing` items. Each single pairs with the
+  // singles of the last 16 ns, and the first LEAD_IN singles only fill the window. We work out
+  // the losses from our own pair counts and the queue rule of 26 pairs, one leaving per cycle.
+  localparam int RECORD_QUEUE_PAIRS = 26;
+  localparam int LEAD_IN = 6;
+  localparam int RUN_SINGLES = 40;
+
+  task automatic case_record_rate(int spacing, string name, bit expect_loss);
+    int gaps[10] = '{100, 130, 110, 140, 95, 120, 105, 135, 115, 125};
+    int single_items[$];
+    longint unsigned t;
+    int level;
+    int expected_lost;
+    int lost;
+    int previous_cycle;
+
+    stim = new(name, plain_settings(WINDOW_16NS, DELAY_250NS, POLICY_ALL), ORIGIN, 141);
+    t = ORIGIN;
+    for (int index = 0; index < LEAD_IN + RUN_SINGLES; index++) begin
+      single_items.push_back(stim.items.size());
+      stim.single(t, index % NUM_LINKS);
+      for (int filler = 1; filler < spacing; filler++) stim.wmark(t);
+      t += longint'(gaps[index%10]);
+    end
+    stim.finish();
+    run_case(0, expect_loss ? 1 : 0);
+
+    // Spacing in cycles, which holds only if the sorter took one item every cycle
+    for (int index = 1; index < single_items.size(); index++) begin
+      int apart;
+      apart = take_cycles[single_items[index]] - take_cycles[single_items[index-1]];
+      if (apart != spacing) begin
+        $display("FAIL sorter %s: singles %0d and %0d taken %0d cycles apart, expected %0d",
+                 name, index - 1, index, apart, spacing);
+        errors++;
+        return;
+      end
+    end
+
+    level          = 0;
+    expected_lost  = 0;
+    previous_cycle = take_cycles[single_items[0]];
+    foreach (single_items[index]) begin
+      int pairs;
+      int id;
+      int now;
+      id    = stim.items[single_items[index]].single.id;
+      pairs = model.arrival_pairs.exists(id) ? model.arrival_pairs[id] : 0;
+      now   = take_cycles[single_items[index]];
+      if (index >= LEAD_IN && (pairs < 6 || pairs > 10)) begin
+        $display("FAIL sorter %s: single %0d forms %0d pairs, the case needs 6 to 10", name,
+                 index, pairs);
+        errors++;
+      end
+      level          = (level > now - previous_cycle) ? level - (now - previous_cycle) : 0;
+      previous_cycle = now;
+      if (level + pairs <= RECORD_QUEUE_PAIRS) begin
+        level += pairs;
+      end else begin
+        expected_lost += pairs;
+      end
+    end
+
+    lost = 0;
+    for (int slot = 0; slot < NUM_SLOTS_TB; slot++) lost += got_lost_by_slot[slot];
+    if (lost != expected_lost) begin
+      $display("FAIL sorter %s: %0d pairs lost, expected %0d", name, lost, expected_lost);
+      errors++;
+    end
+    if (expect_loss == (expected_lost == 0)) begin
+      $display("FAIL sorter %s: the case was meant to %s", name,
+               expect_loss ? "overrun the queue" : "stay within the queue");
+      errors++;
+    end
+    $display("record rate %s: one single every %0d cycles, %0d pairs formed, %0d lost, %0d expected",
+             name, spacing, model.running.pairs, lost, expected_lost);
+  endtask
+
   // Gaps past the stream clock range, through the 56-bit wrap
   task automatic case_era_jumps();
     longint unsigned t;
@@ -1167,6 +1253,8 @@ module tb_cbd_sorter;
     case_all_pairs_16ns();
     case_rejects();
     case_spill();
+    case_record_rate(10, "record_rate_within", 1'b0);
+    case_record_rate(6, "record_rate_over", 1'b1);
     case_era_jumps();
     case_random(POLICY_DISCARD, "random_discard", 1001, 20);
     case_random(POLICY_HIGHEST, "random_highest", 1002, 0);
