@@ -403,8 +403,8 @@ module cbd_sorter_records
 
   a_push_to_free_entry :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_start)
-      (push[0] -> !used_r[push_ptr[0]]) && (push[1] -> !used_r[push_ptr[1]]) &&
-      (push[2] -> !used_r[push_ptr[2]]));
+      (!push[0] || !used_r[push_ptr[0]]) && (!push[1] || !used_r[push_ptr[1]]) &&
+      (!push[2] || !used_r[push_ptr[2]]));
 
   a_head_used_when_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_start)

@@ -448,7 +448,7 @@ module cbd_sorter_window
   // Records still to be read name only entries that are open or not yet freed
   a_kept_entry_not_closing :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_start)
-      (k1_valid_r |-> !i_keep[k1_index_r]) and (k2_valid_r |-> !i_keep[k2_index_r]));
+      (!k1_valid_r || !i_keep[k1_index_r]) && (!k2_valid_r || !i_keep[k2_index_r]));
 
   a_no_count_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_start)
