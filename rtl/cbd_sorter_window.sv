@@ -445,7 +445,7 @@ module cbd_sorter_window
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_start)
       k1_valid_r |-> !candidate[k1_index_r]);
 
-  // Records still to be read name only entries that are open or not yet freed
+  // An entry named by a queued record never enters the close pipeline
   a_kept_entry_not_closing :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_start)
       (!k1_valid_r || !i_keep[k1_index_r]) && (!k2_valid_r || !i_keep[k2_index_r]));
