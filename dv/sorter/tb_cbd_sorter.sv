@@ -1031,18 +1031,28 @@ module tb_cbd_sorter;
   // Arrivals with six to ten pairs each, one every `spacing` items. Each single pairs with the
   // singles of the last 16 ns, and the first LEAD_IN singles only fill the window. We work out
   // the losses from our own pair counts and the queue rule of 26 pairs, one leaving per cycle.
+  // The gaps are picked so that every count from 6 to 10 occurs and, six items apart, some
+  // arrivals fill the queue to exactly 26 and some would take it to exactly 27.
   localparam int RECORD_QUEUE_PAIRS = 26;
   localparam int LEAD_IN = 6;
   localparam int RUN_SINGLES = 40;
+  localparam int RATE_GAPS = LEAD_IN + RUN_SINGLES - 1;
 
   task automatic case_record_rate(int spacing, string name, bit expect_loss);
-    int gaps[10] = '{100, 130, 110, 140, 95, 120, 105, 135, 115, 125};
+    int gaps[RATE_GAPS] = '{
+        112, 120, 101, 102, 141, 148, 131, 131, 132, 143, 143, 86, 97, 85, 87, 85, 96, 85, 91, 85,
+        88, 93, 117, 103, 118, 109, 133, 148, 148, 150, 87, 86, 85, 90, 99, 143, 154, 140, 144,
+        148, 144, 141, 125, 105, 122};
     int single_items[$];
     longint unsigned t;
     int level;
     int expected_lost;
     int lost;
     int previous_cycle;
+    int filled;
+    int overran;
+    bit kept[$];
+    int written_by_time[longint unsigned];
 
     stim = new(name, plain_settings(WINDOW_16NS, DELAY_250NS, POLICY_ALL), ORIGIN, 141);
     t = ORIGIN;
@@ -1050,7 +1060,7 @@ module tb_cbd_sorter;
       single_items.push_back(stim.items.size());
       stim.single(t, index % NUM_LINKS);
       for (int filler = 1; filler < spacing; filler++) stim.wmark(t);
-      t += longint'(gaps[index%10]);
+      if (index < RATE_GAPS) t += longint'(gaps[index]);
     end
     stim.finish();
     run_case(0, expect_loss ? 1 : 0);
@@ -1069,6 +1079,8 @@ module tb_cbd_sorter;
 
     level          = 0;
     expected_lost  = 0;
+    filled         = 0;
+    overran        = 0;
     previous_cycle = take_cycles[single_items[0]];
     foreach (single_items[index]) begin
       int pairs;
@@ -1084,10 +1096,40 @@ module tb_cbd_sorter;
       end
       level          = (level > now - previous_cycle) ? level - (now - previous_cycle) : 0;
       previous_cycle = now;
+      kept.push_back(level + pairs <= RECORD_QUEUE_PAIRS);
       if (level + pairs <= RECORD_QUEUE_PAIRS) begin
         level += pairs;
+        if (level == RECORD_QUEUE_PAIRS) filled++;
       end else begin
         expected_lost += pairs;
+        if (level + pairs == RECORD_QUEUE_PAIRS + 1) overran++;
+      end
+    end
+
+    // A prompt record names its later single by time_a plus offset, so we can tell which
+    // arrivals were kept
+    foreach (got_records[key]) begin
+      pair_record_t record;
+      longint unsigned later;
+      record = key[RECORD_W-1:0];
+      later  = (longint'(record.time_a) + longint'(record.offset)) & TIME_MASK;
+      written_by_time[later] = (written_by_time.exists(later) ? written_by_time[later] : 0) +
+                               got_records[key];
+    end
+    foreach (single_items[index]) begin
+      single_s single;
+      int written;
+      int pairs;
+      single  = stim.items[single_items[index]].single;
+      pairs   = model.arrival_pairs.exists(single.id) ? model.arrival_pairs[single.id] : 0;
+      written = 0;
+      if (written_by_time.exists(single.t & TIME_MASK)) begin
+        written = written_by_time[single.t & TIME_MASK];
+      end
+      if (written != (kept[index] ? pairs : 0)) begin
+        $display("FAIL sorter %s: single %0d has %0d records written, expected %0d", name, index,
+                 written, kept[index] ? pairs : 0);
+        errors++;
       end
     end
 
@@ -1097,13 +1139,17 @@ module tb_cbd_sorter;
       $display("FAIL sorter %s: %0d pairs lost, expected %0d", name, lost, expected_lost);
       errors++;
     end
-    if (expect_loss == (expected_lost == 0)) begin
+    if ((expect_loss == (expected_lost == 0)) || (expect_loss && (filled == 0 || overran == 0)))
+    begin
       $display("FAIL sorter %s: the case was meant to %s", name,
-               expect_loss ? "overrun the queue" : "stay within the queue");
+               expect_loss ? "fill the queue to its limit and overrun it by one" :
+                             "stay within the queue");
       errors++;
     end
-    $display("record rate %s: one single every %0d cycles, %0d pairs formed, %0d lost, %0d expected",
-             name, spacing, model.running.pairs, lost, expected_lost);
+    $display("record rate %s: one single every %0d cycles, %0d pairs, %0d lost, %0d expected", name,
+             spacing, model.running.pairs, lost, expected_lost);
+    $display("record rate %s: %0d arrivals filled the queue to the limit, %0d overran it by one",
+             name, filled, overran);
   endtask
 
   // Gaps past the stream clock range, through the 56-bit wrap
