@@ -336,8 +336,8 @@ bits, so none can wrap within a frame.
 
 Every single, and every lost single, is counted in the frame of its own timestamp, never by its arrival at
 the block. A pair counts in the frame of its earlier single. ASIC dead ticks count in the frame of the
-heartbeat's time. FIFO-full ticks, silent ticks, sorter stall ticks and DMA stall ticks count in the frame
-that contains the local time of the cycle.
+heartbeat's time. Busy ticks (FIFO-full, silent, sorter stall and DMA stall) count in the frame that
+contains the local time of their cycle, as set out under busy ticks below.
 
 Two frames are open at a time. Frame k closes in two steps. When W passes B(k+1) + the close delay (32767 +
 1024 + 1 time units, which is the largest ``DELAY`` plus the largest ``WINDOW``), frame k stops taking
@@ -410,6 +410,69 @@ Global counters
      - list-mode records lost for a full ring
    * - 4
      - records lost after a bus error, list-mode and frame records alike
+
+Busy ticks
+~~~~~~~~~~
+
+A busy tick is one cycle, and it is filed under the local time of that cycle with no offset. The local
+time L(c) of cycle c is the value of the time base in that cycle. It is 0 in the first cycle in which
+``i_rst_n`` is sampled high, goes up by one every cycle, and a pulse on ``i_time_sync`` in cycle c while
+acquisition is stopped makes L(c + 1) equal to ``TIME_SET``. A busy tick of cycle c counts in the frame
+that contains L(c).
+
+Only the cycles of a run count, from the first cycle after the start takes effect (the cycle in which
+TREADY of the enabled links rises) to the cycle before the stop cycle (the first cycle with TREADY low). A cycle whose local time is before ``FRAME_START`` or at or after the
+stop time counts nowhere. A tick also counts nowhere when its frame is not open in its own cycle. That
+happens only when W lags the local time by more than the length of the frame before it, so that the frame
+has not opened yet, or when links stamp their words ahead of the local time and W has already closed it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Counter
+     - Cycle c is a busy tick when
+     - Decided by the ports
+   * - silent ticks (item 14)
+     - the link is silent in c by the rule below
+     - yes
+   * - FIFO-full ticks (item 13)
+     - the link FIFO holds 64 words at the start of c (a word written in c counts from c + 1)
+     - no
+   * - sorter stall ticks (global item 0)
+     - the merge offers an item to the sorter in c and the sorter does not take it
+     - no
+   * - DMA stall ticks (global item 1)
+     - ``o_axi_awvalid`` is high and ``i_axi_awready`` low in c, or ``o_axi_wvalid`` is high and
+       ``i_axi_wready`` low in c
+     - yes
+
+FIFO-full and sorter stall ticks depend on how fast the merge and the sorter drain, which no port shows.
+A testbench checks them against its own count of the cycles that meet the rule above, taken from the
+FIFO occupancy and the merge to sorter handshake and filed by the same local time.
+
+The silent ticks of a link follow its port alone. The reference cycle of cycle c is the latest cycle
+before c in which the link took a word that restarts its silence timer (see silence), or the first cycle
+of the run if there is none. The link is silent in cycle c of a run when any of these holds:
+
+- its TREADY is low in c, because the link is disabled,
+- c is more than ``SILENT_TIMEOUT`` cycles after the reference cycle,
+- the link was disabled in some cycle between the reference cycle and c.
+
+For example, with ``SILENT_TIMEOUT`` at 1024 and words that restart the timer taken in cycles 5000 and
+9000 and none between, cycles 6025 to 9000 are silent, which is 2976 ticks. The cycle that takes the
+reviving word is silent and the cycle after it is not. A link disabled from cycle 20000 to 29999 whose
+next such word is taken in cycle 31000 is silent in cycles 20000 to 31000. The ``SILENT_TIMEOUT`` that
+decides cycle c is the value in force in cycle c + 5.
+
+The count does not wait for the link FIFO to empty, unlike the silence that the merge acts on. The two
+start in the same cycle, the reference cycle plus ``SILENT_TIMEOUT`` + 1, when the FIFO is empty by then.
+A link whose last singles wait in its FIFO for the watermark still counts from that cycle. A lagging link
+counts by the same rule, so it counts silent ticks exactly while its words do not restart the timer.
+
+ASIC dead ticks (item 12) are not counted per cycle. Each accepted heartbeat adds its dead-tick field to
+its link counter in the frame that contains the heartbeat's own time. When that frame is not open as the
+heartbeat is checked, a few cycles after it is taken, the dead ticks go to the nearest open frame, as a
+``range`` single would.
 
 Decay correction
 ~~~~~~~~~~~~~~~~
