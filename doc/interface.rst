@@ -462,7 +462,7 @@ For example, with ``SILENT_TIMEOUT`` at 1024 and words that restart the timer ta
 9000 and none between, cycles 6025 to 9000 are silent, which is 2976 ticks. The cycle that takes the
 reviving word is silent and the cycle after it is not. A link disabled from cycle 20000 to 29999 whose
 next such word is taken in cycle 31000 is silent in cycles 20000 to 31000. The ``SILENT_TIMEOUT`` that
-decides cycle c is the value in force in cycle c + 5.
+decides cycle c is the value in force in cycle c - 1.
 
 The count does not wait for the link FIFO to empty, unlike the silence that the merge acts on. The two
 start in the same cycle, the reference cycle plus ``SILENT_TIMEOUT`` + 1, when the FIFO is empty by then.

@@ -54,9 +54,7 @@ module cbd_acct
   // flush is swept three cycles after the drain count ends. The count is one short of
   // EVENT_DRAIN_CYCLES, so the last event the drain must cover is exactly the last one flushed.
   localparam int DRAIN_CYCLES = EVENT_DRAIN_CYCLES - 1;
-  localparam int NOW_LEAD = 2;
 
-  tick_t       now_lead;
   logic        active;
   logic        flush;
   logic        flush_bank;
@@ -65,12 +63,8 @@ module cbd_acct
   logic        reading;
   frame_view_t view;
   logic        now_in_frame;
-  logic        ticks_open_r;
-  logic        ticks_counted;
 
-  cbd_acct_timebase #(
-      .LEAD(NOW_LEAD)
-  ) u_timebase (
+  cbd_acct_timebase u_timebase (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
       .i_time_set     (i_time_set),
@@ -78,8 +72,7 @@ module cbd_acct
       .i_time_sync    (i_time_sync),
       .i_active       (active),
       .o_sync_mismatch(o_sync_mismatch),
-      .o_now          (o_now),
-      .o_now_lead     (now_lead)
+      .o_now          (o_now)
   );
 
   cbd_acct_sequencer #(
@@ -87,7 +80,7 @@ module cbd_acct
   ) u_sequencer (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
-      .i_now_lead      (now_lead),
+      .i_now           (o_now),
       .i_start         (i_start),
       .i_stop          (i_stop),
       .i_stop_time     (i_stop_time),
@@ -126,7 +119,7 @@ module cbd_acct
       .i_sorter_loss  (i_sorter_loss),
       .i_dma_stall    (i_dma_stall),
       .i_dma_loss     (i_dma_loss),
-      .i_running      (ticks_counted),
+      .i_running      (now_in_frame),
       .i_now_bank     (view.now_bank),
       .i_flush        (flush),
       .i_flush_bank   (flush_bank),
@@ -142,19 +135,6 @@ module cbd_acct
   );
 
   assign o_view = view;
-
-  // No busy tick counts from the stop cycle on, although the view learns of the stop later
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      ticks_open_r <= 1'b0;
-    end else if (i_start) begin
-      ticks_open_r <= 1'b1;
-    end else if (i_stop) begin
-      ticks_open_r <= 1'b0;
-    end
-  end
-
-  assign ticks_counted = now_in_frame && ticks_open_r && !i_stop;
 
 `ifndef SYNTHESIS
   a_read_after_ready :

@@ -66,6 +66,16 @@ module cbd_acct_counters
   localparam int GLOBAL_ACC_W = $clog2(GLOBAL_PORTS * (2 ** LOST_COUNT_W - 1) + 1);
   localparam logic [LANE_FIELDS-1:0] LANE_WIDE = LANE_FIELDS'(1 << LANE_DEAD);
 
+  // Busy ticks of a cycle meet the frame decision for its local time, which the sequencer gives
+  // NOW_SLOT_DELAY cycles after the cycle. Silent ticks leave the ingress SILENT_TICK_DELAY cycles
+  // after their cycle, and DMA stall ticks one cycle after.
+  localparam int NOW_SLOT_DELAY = 2;
+  localparam int SILENT_TICK_DELAY = 6;
+  localparam int DMA_STALL_DELAY = 1;
+  localparam int SILENT_WAIT = SILENT_TICK_DELAY - NOW_SLOT_DELAY;
+  localparam int STALL_WAIT = NOW_SLOT_DELAY + 1;
+  localparam int DMA_STALL_WAIT = STALL_WAIT - DMA_STALL_DELAY;
+
   localparam int READ_LANE = 0;
   localparam int READ_STREAM = 1;
   localparam int READ_GLOBAL = 2;
@@ -74,30 +84,65 @@ module cbd_acct_counters
   // Input registers
   lane_event_t   [   NUM_LINKS-1:0] lane_r;
   stream_event_t [STREAM_PORTS-1:0] stream_r;
-  logic                             sorter_stall_r;
-  logic                             dma_stall_r;
   record_loss_t  [GLOBAL_PORTS-1:0] loss_r;
   logic                             running_r;
   logic                             now_bank_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
-      lane_r         <= '0;
-      stream_r       <= '0;
-      sorter_stall_r <= 1'b0;
-      dma_stall_r    <= 1'b0;
-      loss_r         <= '0;
-      running_r      <= 1'b0;
-      now_bank_r     <= 1'b0;
+      lane_r     <= '0;
+      stream_r   <= '0;
+      loss_r     <= '0;
+      running_r  <= 1'b0;
+      now_bank_r <= 1'b0;
     end else begin
-      lane_r         <= i_lane;
-      stream_r       <= {i_sorter_events, i_merge_event};
-      sorter_stall_r <= i_sorter_stall;
-      dma_stall_r    <= i_dma_stall;
-      loss_r         <= {i_dma_loss, i_sorter_loss};
-      running_r      <= i_running;
-      now_bank_r     <= i_now_bank;
+      lane_r     <= i_lane;
+      stream_r   <= {i_sorter_events, i_merge_event};
+      loss_r     <= {i_dma_loss, i_sorter_loss};
+      running_r  <= i_running;
+      now_bank_r <= i_now_bank;
     end
+  end
+
+  // Busy tick alignment
+  logic [NOW_SLOT_DELAY-1:0][NUM_LINKS-1:0] full_wait_r;
+  logic [    STALL_WAIT-1:0]                sorter_stall_wait_r;
+  logic [DMA_STALL_WAIT-1:0]                dma_stall_wait_r;
+  logic [   SILENT_WAIT-1:0]                silent_running_r;
+  logic [   SILENT_WAIT-1:0]                silent_bank_r;
+  logic [     NUM_LINKS-1:0]                full_tick;
+  logic [     NUM_LINKS-1:0]                silent_tick;
+  logic                                     sorter_stall_tick;
+  logic                                     dma_stall_tick;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      full_wait_r         <= '0;
+      sorter_stall_wait_r <= '0;
+      dma_stall_wait_r    <= '0;
+      silent_running_r    <= '0;
+      silent_bank_r       <= '0;
+    end else begin
+      for (int m = 0; m < NUM_LINKS; m++) begin
+        full_wait_r[0][m] <= lane_r[m].fifo_full;
+      end
+      for (int d = 1; d < NOW_SLOT_DELAY; d++) begin
+        full_wait_r[d] <= full_wait_r[d-1];
+      end
+      sorter_stall_wait_r <= {sorter_stall_wait_r[STALL_WAIT-2:0], i_sorter_stall};
+      dma_stall_wait_r    <= {dma_stall_wait_r[DMA_STALL_WAIT-2:0], i_dma_stall};
+      silent_running_r    <= {silent_running_r[SILENT_WAIT-2:0], running_r};
+      silent_bank_r       <= {silent_bank_r[SILENT_WAIT-2:0], now_bank_r};
+    end
+  end
+
+  always_comb begin
+    for (int m = 0; m < NUM_LINKS; m++) begin
+      full_tick[m]   = full_wait_r[NOW_SLOT_DELAY-1][m];
+      silent_tick[m] = lane_r[m].silent;
+    end
+    sorter_stall_tick = sorter_stall_wait_r[STALL_WAIT-1];
+    dma_stall_tick    = dma_stall_wait_r[DMA_STALL_WAIT-1];
   end
 
   // Lane decode
@@ -111,10 +156,13 @@ module cbd_acct_counters
       for (int m = 0; m < NUM_LINKS; m++) begin
         logic drop_here;
         logic dead_here;
-        logic busy_here;
+        logic full_here;
+        logic silent_here;
         drop_here = lane_r[m].drop_valid && lane_r[m].drop_slot.bank == 1'(b);
         dead_here = lane_r[m].dead_valid && lane_r[m].dead_slot.bank == 1'(b);
-        busy_here = running_r && now_bank_r == 1'(b);
+        full_here = running_r && now_bank_r == 1'(b) && full_tick[m];
+        silent_here = silent_running_r[SILENT_WAIT-1] && silent_bank_r[SILENT_WAIT-1] == 1'(b) &&
+            silent_tick[m];
 
         range_direct[b][m][STREAM_RANGE] = drop_here && lane_r[m].drop_slot.range;
         lane_direct[b][m][LANE_OVERFLOW] = DEAD_W'(drop_here && !lane_r[m].drop_slot.range &&
@@ -122,8 +170,8 @@ module cbd_acct_counters
         lane_direct[b][m][LANE_ORDER]    = DEAD_W'(drop_here && !lane_r[m].drop_slot.range &&
             lane_r[m].drop_outcome == CNT_ORDER);
         lane_direct[b][m][LANE_DEAD] = dead_here ? lane_r[m].dead_ticks : '0;
-        lane_direct[b][m][LANE_FULL] = DEAD_W'(busy_here && lane_r[m].fifo_full);
-        lane_direct[b][m][LANE_SILENT] = DEAD_W'(busy_here && lane_r[m].silent);
+        lane_direct[b][m][LANE_FULL] = DEAD_W'(full_here);
+        lane_direct[b][m][LANE_SILENT] = DEAD_W'(silent_here);
       end
     end
   end
@@ -173,8 +221,8 @@ module cbd_acct_counters
 
     stall_direct = '0;
     for (int b = 0; b < NUM_BANKS; b++) begin
-      stall_direct[b][0][GCNT_SORTER_STALL] = running_r && now_bank_r == 1'(b) && sorter_stall_r;
-      stall_direct[b][0][GCNT_DMA_STALL]    = running_r && now_bank_r == 1'(b) && dma_stall_r;
+      stall_direct[b][0][GCNT_SORTER_STALL] = running_r && now_bank_r == 1'(b) && sorter_stall_tick;
+      stall_direct[b][0][GCNT_DMA_STALL] = running_r && now_bank_r == 1'(b) && dma_stall_tick;
     end
   end
 

@@ -9,7 +9,7 @@ module cbd_acct_sequencer
 ) (
     input logic  i_clk,
     input logic  i_rst_n,
-    input tick_t i_now_lead,
+    input tick_t i_now,
 
     input  logic  i_start,
     input  logic  i_stop,
@@ -152,10 +152,10 @@ module cbd_acct_sequencer
   logic                           stage_hold_r;
   frame_view_t                    out_view_r;
   frame_view_t                    slot_view;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // The local time is never a counted event, so its range bit is not needed
+  frame_view_t                    now_view;
   fslot_t                         now_slot;
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic                           now_cut_r;
+  logic         [            1:0] now_open_r;
   tick_t                          hold_bound;
 
   assign shadow_frame_set = '{
@@ -525,8 +525,7 @@ module cbd_acct_sequencer
     end
   end
 
-  // The view goes out two registers after the working state, so that the now-bank compare
-  // running on the lead copy of the time base lines up with o_now.
+  // The view goes out two registers after the working state, in step with the now bank
   assign hold_bound = (view_index_r == '0) ? view_start_r : view_mid_r;
 
   // The last frame has no successor to wait for. Singles up to the close point after the stop time
@@ -562,35 +561,72 @@ module cbd_acct_sequencer
     end
   end
 
+  // Now view. Until the first view of a run is out, frame 0 is taken to run from FRAME_START for
+  // half the tick range, so no tick of the first cycles is lost. From the stop cycle on the stop time
+  // ends the view, and every later tick is ahead of it.
+  localparam tick_t HALF_RANGE = tick_t'(1) << (TICK_W - 1);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_start) begin
+      now_cut_r <= 1'b0;
+    end else if (i_stop && active_r) begin
+      now_cut_r <= 1'b1;
+    end
+  end
+
+  always_comb begin
+    now_view = slot_view;
+    if (!view_running_r) begin
+      now_view.index   = '0;
+      now_view.start   = boundary_r[0];
+      now_view.mid     = boundary_r[0] ^ HALF_RANGE;
+      now_view.stop    = boundary_r[0] ^ HALF_RANGE;
+      now_view.closing = 1'b0;
+      now_view.last    = 1'b0;
+    end
+    if (i_stop) begin
+      now_view.stop = i_stop_time;
+      now_view.last = !closing_r;
+    end else if (now_cut_r) begin
+      now_view.stop = stop_time_r;
+      now_view.last = !closing_r;
+    end
+  end
+
   // Bank of the local time. Once the last frame closes we point at the other bank, so that no
-  // busy tick lands in the bank being read.
+  // loss lands in the bank being read.
   cbd_frame_slot u_now_slot (
       .i_clk (i_clk),
-      .i_time({i_now_lead, SUBTICK_W'(0)}),
-      .i_view(slot_view),
+      .i_time({i_now, SUBTICK_W'(0)}),
+      .i_view(now_view),
       .o_slot(now_slot)
   );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      now_open_r <= '0;
+    end else begin
+      now_open_r <= {now_open_r[0], active_r};
+    end
+  end
 
   always_comb begin
     o_view          = out_view_r;
     o_view.now_bank = now_slot.bank;
   end
 
-  // Busy ticks count only while the local time lies in an open frame, so none land before
-  // FRAME_START or after the stop time.
-  always_comb begin
-    o_now_in_frame = out_view_r.running && !now_slot.range;
-  end
+  // Busy ticks count only while the local time lies in an open frame of the run
+  assign o_now_in_frame = now_open_r[1] && !now_slot.range;
 
-  assign o_active      = active_r;
-  assign o_stopped     = stopped_r;
-  assign o_bind_done   = bind_done_r;
-  assign o_flush       = flush_r;
-  assign o_flush_bank  = index_r[0];
-  assign o_release     = release_r;
-  assign o_reading     = close_state_r == CLOSE_READY;
-  assign o_frame_ready = frame_ready_r;
-  assign o_frame_desc  = desc_out_r;
+  assign o_active       = active_r;
+  assign o_stopped      = stopped_r;
+  assign o_bind_done    = bind_done_r;
+  assign o_flush        = flush_r;
+  assign o_flush_bank   = index_r[0];
+  assign o_release      = release_r;
+  assign o_reading      = close_state_r == CLOSE_READY;
+  assign o_frame_ready  = frame_ready_r;
+  assign o_frame_desc   = desc_out_r;
 
 `ifndef SYNTHESIS
   function automatic logic time_before(time_t a, time_t b);

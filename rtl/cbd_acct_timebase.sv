@@ -1,9 +1,7 @@
 // Local tick counter, loaded while stopped and checked against the sync pulse while running
 module cbd_acct_timebase
   import cbd_pkg::*;
-#(
-    parameter int LEAD = 2
-) (
+(
     input  logic  i_clk,
     input  logic  i_rst_n,
     input  tick_t i_time_set,
@@ -11,12 +9,10 @@ module cbd_acct_timebase
     input  logic  i_time_sync,
     input  logic  i_active,
     output logic  o_sync_mismatch,
-    output tick_t o_now,
-    output tick_t o_now_lead
+    output tick_t o_now
 );
 
   tick_t now_r;
-  tick_t lead_r;
   logic  load;
   logic  check_r;
   tick_t check_time_r;
@@ -24,17 +20,14 @@ module cbd_acct_timebase
 
   assign load = i_time_load || (i_time_sync && !i_active);
 
-  // Counter, with a copy running LEAD ticks ahead for the pipelined frame compare
+  // Counter
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      now_r  <= '0;
-      lead_r <= TICK_W'(LEAD);
+      now_r <= '0;
     end else if (load) begin
-      now_r  <= i_time_set;
-      lead_r <= i_time_set + TICK_W'(LEAD);
+      now_r <= i_time_set;
     end else begin
-      now_r  <= now_r + TICK_W'(1);
-      lead_r <= lead_r + TICK_W'(1);
+      now_r <= now_r + TICK_W'(1);
     end
   end
 
@@ -55,12 +48,8 @@ module cbd_acct_timebase
 
   assign o_sync_mismatch = mismatch_r;
   assign o_now           = now_r;
-  assign o_now_lead      = lead_r;
 
 `ifndef SYNTHESIS
-  a_lead_tracks_now :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) lead_r == now_r + TICK_W'(LEAD));
-
   a_load_only_while_stopped :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_time_load |-> !i_active);
 `endif

@@ -647,6 +647,43 @@ module cbd_link_ingress
 
   assign o_silent = silent_r;
 
+  // Silent ticks. Each cycle is decided at resolve, TAKE_TO_RESOLVE cycles late, once we know whether
+  // the word taken in it restarts the timer. The timer is then past the timeout by TAKE_TO_RESOLVE + 1
+  // exactly when the expiry seen that many cycles ago still stands, because a restart in between
+  // leaves it below SILENT_TICK_RESTARTED.
+  localparam logic [SILENT_W-1:0] SILENT_TICK_RESTARTED = TIMER_AT_RESTART +
+      SILENT_W'(TAKE_TO_RESOLVE + 1);
+
+  logic [TAKE_TO_RESOLVE:0] expired_r;
+  logic [TAKE_TO_RESOLVE-1:0] enabled_r;
+  logic off_since_r;
+  logic timed_out;
+  logic silent_tick;
+  logic silent_tick_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_start) begin
+      expired_r   <= '0;
+      enabled_r   <= '1;
+      off_since_r <= 1'b0;
+    end else begin
+      expired_r   <= {expired_r[TAKE_TO_RESOLVE-1:0], timer_r >= i_silent_timeout};
+      enabled_r   <= {enabled_r[TAKE_TO_RESOLVE-2:0], i_enable || !i_run};
+      off_since_r <= !timer_restart && (off_since_r || !enabled_r[TAKE_TO_RESOLVE-1]);
+    end
+  end
+
+  assign timed_out   = expired_r[TAKE_TO_RESOLVE] && timer_r >= SILENT_TICK_RESTARTED;
+  assign silent_tick = !enabled_r[TAKE_TO_RESOLVE-1] || off_since_r || timed_out;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      silent_tick_r <= 1'b0;
+    end else begin
+      silent_tick_r <= silent_tick;
+    end
+  end
+
   // Lane events
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_start) begin
@@ -676,7 +713,7 @@ module cbd_link_ingress
     o_lane.dead_ticks   = dead_ticks_r;
     o_lane.dead_slot    = dead_slot_r;
     o_lane.fifo_full    = full_r;
-    o_lane.silent       = silent_r;
+    o_lane.silent       = silent_tick_r;
   end
 
   assign o_malformed = malformed_r;
