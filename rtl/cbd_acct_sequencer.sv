@@ -155,6 +155,18 @@ module cbd_acct_sequencer
   frame_view_t                    now_view;
   fslot_t                         now_slot;
   logic                           now_cut_r;
+
+  // Stop cut of the published view
+  logic         [            1:0] cut_wait_r;
+  logic         [FRAME_IDX_W-1:0] cut_index_r      [2];
+  logic                           cut_r;
+  tick_t                          cut_limit_r;
+  logic         [FRAME_IDX_W-1:0] stop_index_r;
+  logic                           cut_here;
+  logic                           stop_before_mid;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                           stop_at_mid;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic         [            1:0] now_open_r;
   tick_t                          hold_bound;
 
@@ -532,6 +544,44 @@ module cbd_acct_sequencer
   // are released, so they count as range in the last frame instead of waiting in the root forever.
   localparam tick_t LAST_RELEASE_MARGIN = tick_t'(CLOSE_DELAY >> SUBTICK_W) + tick_t'(2);
 
+  // A stop cuts the published view as soon as we know which open frame holds the stop time, long
+  // before the sequencer gets to it, which can take a whole frame close. Until then the merge could
+  // release a single stamped at or after the stop time into a frame that is never written, or one
+  // past the last close point to a sorter that will never decide it.
+  cbd_time_cmp #(
+      .WIDTH(TICK_W)
+  ) u_cut_cmp (
+      .i_clk   (i_clk),
+      .i_en    (1'b1),
+      .i_a     (i_stop_time),
+      .i_b     (view_mid_r),
+      .o_before(stop_before_mid),
+      .o_equal (stop_at_mid)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_start) begin
+      cut_wait_r   <= '0;
+      cut_r        <= 1'b0;
+      stop_index_r <= '0;
+      cut_limit_r  <= '0;
+    end else begin
+      cut_wait_r <= {cut_wait_r[0], i_stop && active_r && view_running_r};
+      if (cut_wait_r[1]) begin
+        cut_r        <= 1'b1;
+        stop_index_r <= cut_index_r[1] + FRAME_IDX_W'(!stop_before_mid);
+        cut_limit_r  <= stop_time_r + LAST_RELEASE_MARGIN;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    cut_index_r[0] <= view_index_r;
+    cut_index_r[1] <= cut_index_r[0];
+  end
+
+  assign cut_here = cut_r && view_index_r == stop_index_r;
+
   always_comb begin
     slot_view               = '0;
     slot_view.running       = view_running_r;
@@ -542,6 +592,14 @@ module cbd_acct_sequencer
     slot_view.closing       = closing_r;
     slot_view.last          = view_last_r && !closing_r;
     slot_view.release_limit = view_last_r ? view_stop_r + LAST_RELEASE_MARGIN : view_stop_r;
+    if (cut_r) begin
+      slot_view.stop          = stop_time_r;
+      slot_view.release_limit = cut_limit_r;
+    end
+    if (cut_here) begin
+      slot_view.mid  = stop_time_r;
+      slot_view.last = !closing_r;
+    end
   end
 
   always_ff @(posedge i_clk) begin
@@ -551,7 +609,7 @@ module cbd_acct_sequencer
       out_view_r   <= '0;
     end else begin
       stage_view_r      <= slot_view;
-      stage_view_r.last <= view_last_r;
+      stage_view_r.last <= view_last_r || cut_here;
       stage_hold_r      <= hold_r;
 
       out_view_r        <= stage_view_r;
@@ -586,10 +644,8 @@ module cbd_acct_sequencer
     end
     if (i_stop) begin
       now_view.stop = i_stop_time;
-      now_view.last = !closing_r;
     end else if (now_cut_r) begin
       now_view.stop = stop_time_r;
-      now_view.last = !closing_r;
     end
   end
 
