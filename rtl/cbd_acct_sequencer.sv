@@ -160,6 +160,7 @@ module cbd_acct_sequencer
   logic         [            1:0] cut_wait_r;
   logic         [FRAME_IDX_W-1:0] cut_index_r      [2];
   logic                           cut_r;
+  logic                           cut_mid_r;
   tick_t                          cut_limit_r;
   logic         [FRAME_IDX_W-1:0] stop_index_r;
   logic                           cut_here;
@@ -547,7 +548,8 @@ module cbd_acct_sequencer
   // A stop cuts the published view as soon as we know which open frame holds the stop time, long
   // before the sequencer gets to it, which can take a whole frame close. Until then the merge could
   // release a single stamped at or after the stop time into a frame that is never written, or one
-  // past the last close point to a sorter that will never decide it.
+  // past the last close point to a sorter that will never decide it. A frame already closing keeps
+  // its view, as in the sequencer.
   cbd_time_cmp #(
       .WIDTH(TICK_W)
   ) u_cut_cmp (
@@ -563,12 +565,14 @@ module cbd_acct_sequencer
     if (!i_rst_n || i_start) begin
       cut_wait_r   <= '0;
       cut_r        <= 1'b0;
+      cut_mid_r    <= 1'b0;
       stop_index_r <= '0;
       cut_limit_r  <= '0;
     end else begin
       cut_wait_r <= {cut_wait_r[0], i_stop && active_r && view_running_r};
       if (cut_wait_r[1]) begin
         cut_r        <= 1'b1;
+        cut_mid_r    <= !(stop_before_mid && closing_r);
         stop_index_r <= cut_index_r[1] + FRAME_IDX_W'(!stop_before_mid);
         cut_limit_r  <= stop_time_r + LAST_RELEASE_MARGIN;
       end
@@ -580,7 +584,7 @@ module cbd_acct_sequencer
     cut_index_r[1] <= cut_index_r[0];
   end
 
-  assign cut_here = cut_r && view_index_r == stop_index_r;
+  assign cut_here = cut_r && cut_mid_r && view_index_r == stop_index_r;
 
   always_comb begin
     slot_view               = '0;
@@ -734,6 +738,14 @@ module cbd_acct_sequencer
   a_frame_done_after_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_frame_done |-> close_state_r == CLOSE_READY);
+
+  // The sequencer's own last view agrees with the cut it follows
+  a_cut_agrees :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      cut_r && view_running_r && view_last_r |-> view_stop_r == stop_time_r);
+
+  a_cut_after_stop :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(cut_r) |-> now_cut_r);
 
   a_start_while_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
