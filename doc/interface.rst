@@ -421,10 +421,11 @@ acquisition is stopped makes L(c + 1) equal to ``TIME_SET``. A busy tick of cycl
 that contains L(c).
 
 Only the cycles of a run count, from the first cycle after the start takes effect (the cycle in which
-TREADY of the enabled links rises) to the cycle before the stop cycle (the first cycle with TREADY low). A cycle whose local time is before ``FRAME_START`` or at or after the
-stop time counts nowhere. A tick also counts nowhere when its frame is not open in its own cycle. That
-happens only when W lags the local time by more than the length of the frame before it, so that the frame
-has not opened yet, or when links stamp their words ahead of the local time and W has already closed it.
+TREADY of the enabled links rises) to the cycle before the stop cycle (the first cycle with TREADY low).
+A cycle whose local time is before ``FRAME_START`` or at or after the stop time counts nowhere. A tick
+also counts nowhere when its frame is not open in its own cycle. That happens only when W lags the local
+time by more than the length of the frame before it, so that the frame has not opened yet, or when links
+stamp their words ahead of the local time and W has already closed it.
 
 .. list-table::
    :header-rows: 1
@@ -456,7 +457,7 @@ of the run if there is none. The link is silent in cycle c of a run when any of 
 
 - its TREADY is low in c, because the link is disabled,
 - c is more than ``SILENT_TIMEOUT`` cycles after the reference cycle,
-- the link was disabled in some cycle between the reference cycle and c.
+- the link was disabled in some cycle from the reference cycle to c.
 
 For example, with ``SILENT_TIMEOUT`` at 1024 and words that restart the timer taken in cycles 5000 and
 9000 and none between, cycles 6025 to 9000 are silent, which is 2976 ticks. The cycle that takes the
@@ -466,8 +467,9 @@ decides cycle c is the value in force in cycle c - 1.
 
 The count does not wait for the link FIFO to empty, unlike the silence that the merge acts on. The two
 start in the same cycle, the reference cycle plus ``SILENT_TIMEOUT`` + 1, when the FIFO is empty by then.
-A link whose last singles wait in its FIFO for the watermark still counts from that cycle. A lagging link
-counts by the same rule, so it counts silent ticks exactly while its words do not restart the timer.
+A link whose last singles wait in its FIFO for the watermark still counts from that cycle. Lagging adds no
+silent ticks. A lagging link whose words still restart the timer counts none, and its losses show as its
+late singles.
 
 ASIC dead ticks (item 12) are not counted per cycle. Each accepted heartbeat adds its dead-tick field to
 its link counter in the frame that contains the heartbeat's own time. When that frame is not open as the
