@@ -467,9 +467,7 @@ decides cycle c is the value in force in cycle c - 1.
 
 The count does not wait for the link FIFO to empty, unlike the silence that the merge acts on. The two
 start in the same cycle, the reference cycle plus ``SILENT_TIMEOUT`` + 1, when the FIFO is empty by then.
-A link whose last singles wait in its FIFO for the watermark still counts from that cycle. Lagging adds no
-silent ticks. A lagging link whose words still restart the timer counts none, and its losses show as its
-late singles.
+A link whose last singles wait in its FIFO for the watermark still counts from that cycle.
 
 ASIC dead ticks (item 12) are not counted per cycle. Each accepted heartbeat adds its dead-tick field to
 its link counter in the frame that contains the heartbeat's own time. When that frame is not open as the
