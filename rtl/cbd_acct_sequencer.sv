@@ -9,7 +9,7 @@ module cbd_acct_sequencer
 ) (
     input logic  i_clk,
     input logic  i_rst_n,
-    input tick_t i_now_lead,
+    input tick_t i_now,
 
     input  logic  i_start,
     input  logic  i_stop,
@@ -152,10 +152,23 @@ module cbd_acct_sequencer
   logic                           stage_hold_r;
   frame_view_t                    out_view_r;
   frame_view_t                    slot_view;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // The local time is never a counted event, so its range bit is not needed
+  frame_view_t                    now_view;
   fslot_t                         now_slot;
+  logic                           now_cut_r;
+
+  // Stop cut of the published view
+  logic         [            1:0] cut_wait_r;
+  logic         [FRAME_IDX_W-1:0] cut_index_r      [2];
+  logic                           cut_r;
+  logic                           cut_mid_r;
+  tick_t                          cut_limit_r;
+  logic         [FRAME_IDX_W-1:0] stop_index_r;
+  logic                           cut_here;
+  logic                           stop_before_mid;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                           stop_at_mid;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic         [            1:0] now_open_r;
   tick_t                          hold_bound;
 
   assign shadow_frame_set = '{
@@ -525,13 +538,53 @@ module cbd_acct_sequencer
     end
   end
 
-  // The view goes out two registers after the working state, so that the now-bank compare
-  // running on the lead copy of the time base lines up with o_now.
+  // The view goes out two registers after the working state, in step with the now bank
   assign hold_bound = (view_index_r == '0) ? view_start_r : view_mid_r;
 
   // The last frame has no successor to wait for. Singles up to the close point after the stop time
   // are released, so they count as range in the last frame instead of waiting in the root forever.
   localparam tick_t LAST_RELEASE_MARGIN = tick_t'(CLOSE_DELAY >> SUBTICK_W) + tick_t'(2);
+
+  // A stop cuts the published view as soon as we know which open frame holds the stop time, long
+  // before the sequencer gets to it, which can take a whole frame close. Until then the merge could
+  // release a single stamped at or after the stop time into a frame that is never written, or one
+  // past the last close point to a sorter that will never decide it. A frame already closing keeps
+  // its view, as in the sequencer.
+  cbd_time_cmp #(
+      .WIDTH(TICK_W)
+  ) u_cut_cmp (
+      .i_clk   (i_clk),
+      .i_en    (1'b1),
+      .i_a     (i_stop_time),
+      .i_b     (view_mid_r),
+      .o_before(stop_before_mid),
+      .o_equal (stop_at_mid)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_start) begin
+      cut_wait_r   <= '0;
+      cut_r        <= 1'b0;
+      cut_mid_r    <= 1'b0;
+      stop_index_r <= '0;
+      cut_limit_r  <= '0;
+    end else begin
+      cut_wait_r <= {cut_wait_r[0], i_stop && active_r && view_running_r};
+      if (cut_wait_r[1]) begin
+        cut_r        <= 1'b1;
+        cut_mid_r    <= !(stop_before_mid && closing_r);
+        stop_index_r <= cut_index_r[1] + FRAME_IDX_W'(!stop_before_mid);
+        cut_limit_r  <= stop_time_r + LAST_RELEASE_MARGIN;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    cut_index_r[0] <= view_index_r;
+    cut_index_r[1] <= cut_index_r[0];
+  end
+
+  assign cut_here = cut_r && cut_mid_r && view_index_r == stop_index_r;
 
   always_comb begin
     slot_view               = '0;
@@ -543,6 +596,14 @@ module cbd_acct_sequencer
     slot_view.closing       = closing_r;
     slot_view.last          = view_last_r && !closing_r;
     slot_view.release_limit = view_last_r ? view_stop_r + LAST_RELEASE_MARGIN : view_stop_r;
+    if (cut_r) begin
+      slot_view.stop          = stop_time_r;
+      slot_view.release_limit = cut_limit_r;
+    end
+    if (cut_here) begin
+      slot_view.mid  = stop_time_r;
+      slot_view.last = !closing_r;
+    end
   end
 
   always_ff @(posedge i_clk) begin
@@ -552,7 +613,7 @@ module cbd_acct_sequencer
       out_view_r   <= '0;
     end else begin
       stage_view_r      <= slot_view;
-      stage_view_r.last <= view_last_r;
+      stage_view_r.last <= view_last_r || cut_here;
       stage_hold_r      <= hold_r;
 
       out_view_r        <= stage_view_r;
@@ -562,35 +623,70 @@ module cbd_acct_sequencer
     end
   end
 
+  // Now view. Until the first view of a run is out, frame 0 is taken to run from FRAME_START for
+  // half the tick range, so no tick of the first cycles is lost. From the stop cycle on the stop time
+  // ends the view, and every later tick is ahead of it.
+  localparam tick_t HALF_RANGE = tick_t'(1) << (TICK_W - 1);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_start) begin
+      now_cut_r <= 1'b0;
+    end else if (i_stop && active_r) begin
+      now_cut_r <= 1'b1;
+    end
+  end
+
+  always_comb begin
+    now_view = slot_view;
+    if (!view_running_r) begin
+      now_view.index   = '0;
+      now_view.start   = boundary_r[0];
+      now_view.mid     = boundary_r[0] ^ HALF_RANGE;
+      now_view.stop    = boundary_r[0] ^ HALF_RANGE;
+      now_view.closing = 1'b0;
+      now_view.last    = 1'b0;
+    end
+    if (i_stop) begin
+      now_view.stop = i_stop_time;
+    end else if (now_cut_r) begin
+      now_view.stop = stop_time_r;
+    end
+  end
+
   // Bank of the local time. Once the last frame closes we point at the other bank, so that no
-  // busy tick lands in the bank being read.
+  // loss lands in the bank being read.
   cbd_frame_slot u_now_slot (
       .i_clk (i_clk),
-      .i_time({i_now_lead, SUBTICK_W'(0)}),
-      .i_view(slot_view),
+      .i_time({i_now, SUBTICK_W'(0)}),
+      .i_view(now_view),
       .o_slot(now_slot)
   );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      now_open_r <= '0;
+    end else begin
+      now_open_r <= {now_open_r[0], active_r};
+    end
+  end
 
   always_comb begin
     o_view          = out_view_r;
     o_view.now_bank = now_slot.bank;
   end
 
-  // Busy ticks count only while the local time lies in an open frame, so none land before
-  // FRAME_START or after the stop time.
-  always_comb begin
-    o_now_in_frame = out_view_r.running && !now_slot.range;
-  end
+  // Busy ticks count only while the local time lies in an open frame of the run
+  assign o_now_in_frame = now_open_r[1] && !now_slot.range;
 
-  assign o_active      = active_r;
-  assign o_stopped     = stopped_r;
-  assign o_bind_done   = bind_done_r;
-  assign o_flush       = flush_r;
-  assign o_flush_bank  = index_r[0];
-  assign o_release     = release_r;
-  assign o_reading     = close_state_r == CLOSE_READY;
-  assign o_frame_ready = frame_ready_r;
-  assign o_frame_desc  = desc_out_r;
+  assign o_active       = active_r;
+  assign o_stopped      = stopped_r;
+  assign o_bind_done    = bind_done_r;
+  assign o_flush        = flush_r;
+  assign o_flush_bank   = index_r[0];
+  assign o_release      = release_r;
+  assign o_reading      = close_state_r == CLOSE_READY;
+  assign o_frame_ready  = frame_ready_r;
+  assign o_frame_desc   = desc_out_r;
 
 `ifndef SYNTHESIS
   function automatic logic time_before(time_t a, time_t b);
@@ -642,6 +738,14 @@ module cbd_acct_sequencer
   a_frame_done_after_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_frame_done |-> close_state_r == CLOSE_READY);
+
+  // The sequencer's own last view agrees with the cut it follows
+  a_cut_agrees :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      cut_r && view_running_r && view_last_r |-> view_stop_r == stop_time_r);
+
+  a_cut_after_stop :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(cut_r) |-> now_cut_r);
 
   a_start_while_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
