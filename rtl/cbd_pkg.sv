@@ -1,13 +1,23 @@
 // Chimbote-DAQ shared types, word and record layouts
 package cbd_pkg;
 
-  // Time base
+  // Time base. CBD_NARROW_TIME gives the merge proofs 16-bit times, because no solver gets deep
+  // enough at 56 bits. The lateness width and the close delay shrink with it.
+`ifdef CBD_NARROW_TIME
+  localparam int SUBTICK_W = 2;
+  localparam int TIME_W = 16;
+  localparam int LINK_TIME_W = 12;
+  localparam int KEY_TIME_W = 8;
+  localparam int LATENESS_W = 4;
+`else
   localparam int SUBTICK_W = 7;
   localparam int TIME_W = 56;
-  localparam int TICK_W = TIME_W - SUBTICK_W;
   localparam int LINK_TIME_W = 40;
-  localparam int EPOCH_W = TIME_W - LINK_TIME_W;
   localparam int KEY_TIME_W = 32;
+  localparam int LATENESS_W = 16;
+`endif
+  localparam int TICK_W = TIME_W - SUBTICK_W;
+  localparam int EPOCH_W = TIME_W - LINK_TIME_W;
 
   typedef logic [TIME_W-1:0] time_t;
   typedef logic [TICK_W-1:0] tick_t;
@@ -25,7 +35,6 @@ package cbd_pkg;
   // Settings widths
   localparam int WINDOW_W = 11;
   localparam int DELAY_W = 15;
-  localparam int LATENESS_W = 16;
   localparam int SILENT_W = 20;
   localparam int FRAME_IDX_W = 32;
   localparam int FRAME_LEN_W = 40;
@@ -43,13 +52,17 @@ package cbd_pkg;
   localparam logic [FRAME_LEN_W-1:0] FRAME_LEN_MAX = 40'hFF_FF80_0000;
 
   // Close waits for W to pass B(k+1) by the largest delay plus the largest window, in time units.
+`ifdef CBD_NARROW_TIME
+  localparam logic [TIME_W-1:0] CLOSE_DELAY = TIME_W'(9);
+`else
   localparam logic [TIME_W-1:0] CLOSE_DELAY = TIME_W'(DELAY_MAX) + TIME_W'(WINDOW_MAX) + TIME_W'(1);
+`endif
 
   // Every event pipeline into the accountant is at most this long, so a close can drain by count.
   localparam int EVENT_DRAIN_CYCLES = 24;
 
   // Leaf clamp for singles far ahead of the watermark
-  localparam logic [TIME_W-1:0] AHEAD_LIMIT = TIME_W'(64'h8000_0000);
+  localparam logic [TIME_W-1:0] AHEAD_LIMIT = TIME_W'(1) << (KEY_TIME_W - 1);
 
   // Link words
   typedef enum logic [1:0] {

@@ -254,6 +254,7 @@ module tb_cbd_conservation;
     s_set.window = WINDOW_W'(draw_below(int'(WINDOW_MAX) + 1));
     s_set.delay = DELAY_W'(draw_below(int'(DELAY_MAX) + 1));
     s_set.policy = policy_e'(draw_below(3));
+    s_set.frame_length = FRAME_LEN_W'(int'(CLOSE_DELAY >> SUBTICK_W) + 1 + draw_below(1500));
     for (int row = 0; row < NUM_LINKS; row++) s_accept[row] = NUM_LINKS'($urandom());
 
     m_now_init = draw_now();

@@ -68,7 +68,13 @@ module formal_cbd_conservation_sorter
   // Keeping the times small lets the solver go deeper
   as_span_kept :
   assume property (@(posedge i_clk)
-      TICK_SPAN_W == 0 || i_set.frame_start < tick_t'(1 << (TICK_SPAN_W - 1)));
+      TICK_SPAN_W == 0 || (i_set.frame_start < tick_t'(1 << (TICK_SPAN_W - 1)) &&
+                           i_set.frame_length < FRAME_LEN_W'(1 << (TICK_SPAN_W - 2))));
+
+  // A frame is longer than the close delay, so nothing of frame k+2 comes before the close of k
+  as_length_legal :
+  assume property (@(posedge i_clk)
+      i_set.frame_length > FRAME_LEN_W'(CLOSE_DELAY >> SUBTICK_W));
 
 `ifdef FORMAL
   always @(posedge i_clk) begin
@@ -90,9 +96,10 @@ module formal_cbd_conservation_sorter
     end
   end
 
-  // Stream as the merge root sends it: singles never below the published W, W never decreasing, and
-  // a close marker carrying the previous W, one at a time until the sorter lets it out. An offered
-  // item is held until the sorter takes it.
+  // Stream as the merge root sends it: singles never below the published W and W never decreasing.
+  // W stops at the close point B(k+1) + CLOSE_DELAY until the close marker of frame k has gone in,
+  // and the marker goes in only once W has reached the close point on an item of its own. One marker
+  // at a time is inside the sorter. An offered item is held until the sorter takes it.
   logic                         in_ready;
   logic                         offer_valid_r;
   stream_item_t                 offer_r;
@@ -109,29 +116,55 @@ module formal_cbd_conservation_sorter
   assign close_out = marker_valid && marker_kind == ITEM_CLOSE;
   assign load = !offer_valid_r || in_ready;
 
+  // Frame k ends at frame_end_r and its singles count in bank bank_r
+  tick_t frame_end_r;
+  logic  bank_r;
+  logic  closing_bank_r;
+  time_t close_point;
+  time_t single_time;
+  time_t single_wmark;
+  time_t step_wmark;
+
+  function automatic time_t time_earliest(time_t a, time_t b);
+    return time_before(a, b) ? a : b;
+  endfunction
+
+  assign close_point  = {frame_end_r, SUBTICK_W'(0)} + CLOSE_DELAY;
+  assign single_time  = wmark_r + TIME_W'(i_time_step);
+  assign single_wmark = time_earliest(single_time + TIME_W'(i_wmark_step), close_point);
+  assign step_wmark   = time_earliest(wmark_r + TIME_W'(i_wmark_step), close_point);
+
   always_comb begin
     next_item = '0;
     next_item.kind = i_item_kind;
     if (i_item_kind == ITEM_APPLY || (i_item_kind == ITEM_CLOSE && marker_open_r) ||
-        (i_item_kind == ITEM_SINGLE && singles_r == SINGLES_W'(SINGLES_MAX))) begin
+        (i_item_kind == ITEM_SINGLE && (singles_r == SINGLES_W'(SINGLES_MAX) ||
+                                        !time_before(single_time, close_point)))) begin
       next_item.kind = ITEM_WMARK;
     end
 
     case (next_item.kind)
       ITEM_SINGLE: begin
-        next_item.single.timestamp = wmark_r + TIME_W'(i_time_step);
+        next_item.single.timestamp = single_time;
         next_item.single.module_id = LINK_W'(i_module);
         next_item.single.crystal   = i_crystal;
         next_item.single.energy    = i_energy;
         next_item.single.pileup    = i_pileup;
-        next_item.slot             = i_slot;
-        next_item.wmark            = next_item.single.timestamp + TIME_W'(i_wmark_step);
+        next_item.slot.range       = i_slot.range;
+        next_item.slot.bank        = tick_before(single_time[TIME_W-1:SUBTICK_W], frame_end_r) ?
+            bank_r : !bank_r;
+        next_item.wmark            = single_wmark;
       end
       ITEM_CLOSE: begin
-        next_item.wmark = wmark_r;
+        if (wmark_r == close_point) begin
+          next_item.wmark = wmark_r;
+        end else begin
+          next_item.kind  = ITEM_WMARK;
+          next_item.wmark = close_point;
+        end
       end
       default: begin
-        next_item.wmark = wmark_r + TIME_W'(i_wmark_step);
+        next_item.wmark = step_wmark;
       end
     endcase
   end
@@ -165,6 +198,22 @@ module formal_cbd_conservation_sorter
       end else if (close_out) begin
         marker_open_r <= 1'b0;
       end
+    end
+  end
+
+  // The next frame starts counting once the marker of the closing one is in
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      frame_end_r    <= '0;
+      bank_r         <= 1'b0;
+      closing_bank_r <= 1'b0;
+    end else if (start) begin
+      frame_end_r <= i_set.frame_start + TICK_W'(i_set.frame_length);
+      bank_r      <= 1'b0;
+    end else if (load && next_valid && next_item.kind == ITEM_CLOSE) begin
+      frame_end_r    <= frame_end_r + TICK_W'(set_q.frame_length);
+      bank_r         <= !bank_r;
+      closing_bank_r <= bank_r;
     end
   end
 
@@ -308,7 +357,7 @@ module formal_cbd_conservation_sorter
       for (int slot = 0; slot < NUM_SLOTS; slot++) begin
         bounded[link][slot] = out_nxt[link][slot] <= in_nxt[link][slot];
         complete[link][slot] = !drained || out_nxt[link][slot] == in_nxt[link][slot];
-        before_marker_out[link][slot] = !close_out ||
+        before_marker_out[link][slot] = !close_out || slot[0] != closing_bank_r ||
             out_nxt[link][slot] >= before_marker_r[link][slot];
       end
     end

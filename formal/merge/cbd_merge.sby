@@ -20,16 +20,16 @@ count: smtbmc yices
 release: abc bmc3
 
 [script]
-order: read_slang -DSYNTHESIS -DFORMAL -DORDER_TASK -f cbd_merge_formal.f --top formal_cbd_merge
-count: read_slang -DSYNTHESIS -DFORMAL -DCOUNT_TASK -f cbd_merge_formal.f --top formal_cbd_merge
-release: read_slang -DSYNTHESIS -DFORMAL -DRELEASE_TASK -f cbd_merge_formal.f --top formal_cbd_merge
+order: read_slang -DSYNTHESIS -DFORMAL -DCBD_NARROW_TIME -DORDER_TASK -f cbd_merge_formal.f --top formal_cbd_merge
+count: read_slang -DSYNTHESIS -DFORMAL -DCBD_NARROW_TIME -DCOUNT_TASK -f cbd_merge_formal.f --top formal_cbd_merge
+release: read_slang -DSYNTHESIS -DFORMAL -DCBD_NARROW_TIME -DRELEASE_TASK -f cbd_merge_formal.f --top formal_cbd_merge
 prep -top formal_cbd_merge
 memory_map
 flatten
 opt_clean
 
 [files]
-formal/merge/cbd_pkg_narrow.sv
+rtl/cbd_pkg.sv
 rtl/common/cbd_fifo.sv
 rtl/common/cbd_time_cmp.sv
 rtl/cbd_frame_slot.sv
@@ -41,7 +41,7 @@ rtl/cbd_merge.sv
 formal/merge/formal_cbd_merge.sv
 
 [file cbd_merge_formal.f]
-cbd_pkg_narrow.sv
+cbd_pkg.sv
 cbd_fifo.sv
 cbd_time_cmp.sv
 cbd_frame_slot.sv
