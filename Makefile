@@ -15,8 +15,8 @@ RUMUR ?= rumur
 CC ?= cc
 LINT_WAIVERS ?= rtl/lint_waivers.vlt
 FORMAL_DIR ?= formal
-FORMAL_JOBS ?= $(NPROC)
-FORMAL_TIMEOUT ?= 3600
+FORMAL_JOBS ?= 4
+FORMAL_TIMEOUT ?= 900
 MODEL_DIR ?= dv/murphi
 TEST_ARGS ?=
 MUTANT_ARGS ?=
@@ -57,7 +57,7 @@ $(ELAB_TARGETS): elab-%: top-present
 # Proofs run from the repository root, every task in its own folder, and anything but a pass fails
 formal:
 	@proofs=$$(ls $(FORMAL_DIR)/*/*.sby 2>/dev/null) || { echo "FAIL no proofs in $(FORMAL_DIR)"; exit 1; }; \
-	runs=(); \
+	runs=(); began=$$(date +%s); \
 	for proof in $$proofs; do \
 	  name=$$(basename $$proof .sby); \
 	  tasks=$$($(SBY) --dumptasks $$proof) || { echo "FAIL $$name cannot be read"; exit 1; }; \
@@ -79,13 +79,15 @@ formal:
 	  dir=$(BUILD_DIR)/formal/$$label; \
 	  read -r result _ 2>/dev/null < $$dir/status || result=ERROR; \
 	  seconds=$$(sed -n 's/.*summary: Elapsed clock time.*(\([0-9]*\)).*/\1/p' $$dir.log | tail -n 1); \
+	  cpu=$$(sed -n 's/.*summary: Elapsed process time.*(\([0-9]*\)).*/\1/p' $$dir.log | tail -n 1); \
 	  [ "$$(cat $$dir.rc)" != 124 ] || result=TIMEOUT; \
 	  mode=$$(awk '$$1 == "mode" { print $$2 }' $$dir/config.sby 2>/dev/null); \
 	  depth=$$(awk '$$1 == "depth" { print $$2 }' $$dir/config.sby 2>/dev/null); \
 	  [ "$$mode" != prove ] || [ "$$result" != PASS ] || depth=unbounded; \
-	  echo "$$result $$label: $${mode:-?} depth $${depth:-20}, $${seconds:-?} s, log in $$dir.log"; \
+	  echo "$$result $$label: $${mode:-?} depth $${depth:-20}, $${seconds:-?} s wall, $${cpu:-?} s cpu, log in $$dir.log"; \
 	  [ "$$result" = PASS ] || failed=$$((failed + 1)); \
 	done; \
+	echo "$${#runs[@]} proofs in $$(( $$(date +%s) - began )) s wall with $(FORMAL_JOBS) jobs"; \
 	[ $$failed = 0 ] || { echo "FAIL $$failed of $${#runs[@]} proofs"; exit 1; }
 
 # Murphi models, outside CI

@@ -11,15 +11,19 @@ Running the proofs
 ------------------
 
 ``make formal`` runs every task of every ``formal/*/*.sby`` from the repository root, each in its own
-folder ``build/formal/<proof>/<task>``, with up to ``FORMAL_JOBS`` tasks at a time (the number of cores by
-default). It prints one line per task with the result, the mode and depth and the wall time, and it fails
-unless every task passes. A failed, undecided, broken or timed-out task (``FORMAL_TIMEOUT``, 3600 s per
-task by default) fails the target. File paths in a ``.sby`` file are therefore relative to the
-repository root. One task can be run alone, for example:
+folder ``build/formal/<proof>/<task>``, with up to ``FORMAL_JOBS`` tasks at a time (4 by default). It
+prints one line per task with the result, the mode and depth, and the wall and processor time, and then
+the wall time of the whole run. It fails unless every task passes. A failed, undecided, broken or
+timed-out task (``FORMAL_TIMEOUT``, 900 s per task by default) fails the target. File paths in a
+``.sby`` file are relative to the repository root. One task can be run alone, for example:
 
 .. code-block:: sh
 
    sby -f formal/conservation/cbd_conservation.sby merge
+
+The whole target must finish within 15 minutes on 4 cores, and the depths below are chosen to meet that.
+A solver's time grows by a factor of two to four with every step near these depths, so one step more
+than the table gives usually breaks the budget.
 
 Conservation
 ------------
@@ -97,12 +101,10 @@ the unit before it would.
        flushing bank
    * - ``sorter``
      - sorter, 8 singles in a stream that keeps the merge output rules (W never decreases, no single
-       below it, a close marker carries the previous W)
-     - (a) per module and per slot, so every outcome also carries the slot of its single, and the
-       outcome codes
-   * - ``sorter_marker``
-     - as ``sorter``
-     - the close marker leaves (``o_marker_valid``) only after the outcomes of every single ahead of it
+       below it, close markers as the root sends them)
+     - (a) per module and per slot, so every outcome also carries the slot of its single, the outcome
+       codes, and the close marker leaving (``o_marker_valid``) only after the outcomes of every single
+       of its frame
    * - ``merge``
      - merge, 4 items per link in time order per link, silent links, sorter ready free
      - (a) per module (a release or ``late``), a released single without the range bit carries the bank
@@ -116,6 +118,14 @@ the unit before it would.
    * - ``*_reach``
      - as the task of the same cut
      - covers showing that the events those checks are about do occur within the depth
+
+The sorter task sends the close marker of frame k the way the root does. W stops at the close point
+B(k+1) + the close delay until the marker has gone in, and it reaches the close point on an item of its
+own just before the marker. The slot of every single follows from its time (bank k[0] below B(k+1), the
+other bank above), with a free range bit. Singles of frame k+1 can be ahead of the marker with their
+windows still open, and their outcomes count in the other bank, so the marker check covers only the
+singles whose slot carries the bank of the closing frame. Frames are longer than the close delay, as they
+are in the block, so no single of frame k+2 comes before the marker of frame k.
 
 Every task keeps all times within 2^15 ticks (local time starts between 2^12 and 2^13 ticks, and frame
 lengths stay below 2^12 ticks). The time width is fixed by the package, so we narrow the values rather
@@ -185,13 +195,15 @@ opened before it has closed.
 Simulation of the same checks
 -----------------------------
 
-``dv/formal_sim/tb_cbd_conservation.sv`` runs every wrapper in Verilator with random legal stimulus and
-binds the same checks into them, written as concurrent assertions (``dv/formal_sim/cbd_conservation*_sva.sv``).
-Each test makes 120 runs of 900 cycles. Every run ends with a tail that lets the wrappers drain, so here
-the "equal once drained" half of (a) and the frame checks on the whole chain are checked as well. Local
-time starts near the 56-bit wrap or a 40-bit epoch edge in half of the runs, one run in five floods a
-single link until its FIFO overflows, and one in five puts B(1) just after the tail so that W jumps over
-the close point of frame 0.
+``dv/formal_sim/tb_cbd_conservation.sv`` runs every conservation wrapper in Verilator with random legal
+stimulus and binds the same checks into them, written as concurrent assertions
+(``dv/formal_sim/cbd_conservation*_sva.sv``). It also binds the order and count checks of the merge
+proofs into every ``cbd_merge`` it contains (``dv/formal_sim/cbd_merge_order_sva.sv``). Each test makes
+120 runs of 900 cycles. Every run ends with a tail that lets the wrappers drain, so here the "equal once
+drained" half of (a) and the frame checks on the whole chain are checked as well. Local time starts near
+the 56-bit wrap or a 40-bit epoch edge in half of the runs, one run in five floods a single link until
+its FIFO overflows, and one in five puts B(1) just after the tail so that W jumps over the close point of
+frame 0.
 
 .. list-table::
    :header-rows: 1
@@ -204,8 +216,44 @@ the close point of frame 0.
    * - ``formal_sim_any_order``
      - in any order, so ``order`` and ``late`` are frequent
 
-Both tests fail today on the sorter marker check, which trips in about two runs in three. No other
-check fires.
+Every proof property also runs as a concurrent assertion in a test of ``make test``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 30 42
+
+   * - Proof task
+     - Test
+     - Assertions
+   * - ``chain``
+     - ``formal_sim``, ``formal_sim_any_order``
+     - ``cbd_conservation_sva``, bound into ``formal_cbd_conservation``
+   * - ``sorter``
+     - ``formal_sim``, ``formal_sim_any_order``
+     - ``cbd_conservation_sorter_sva`` (``a_bounded``, ``a_complete``, ``a_codes``, ``a_marker``,
+       ``a_before_marker``)
+   * - ``merge``
+     - ``formal_sim``, ``formal_sim_any_order``
+     - ``cbd_conservation_merge_sva``
+   * - ``ingress``
+     - ``formal_sim``, ``formal_sim_any_order``
+     - ``cbd_conservation_ingress_sva``
+   * - merge ``order``
+     - ``formal_sim``, ``formal_sim_any_order``, ``merge``
+     - ``cbd_merge_order_sva`` (``a_singles_in_key_order``, ``a_single_wmark_covers_it``,
+       ``a_item_wmark_never_decreases``, ``a_wmark_never_decreases``), and all but the third in the
+       merge unit testbench
+   * - merge ``count``
+     - ``formal_sim``, ``formal_sim_any_order``, ``merge``
+     - ``cbd_merge_order_sva`` (``a_nothing_made_up``), and ``a_nothing_made_up`` in the merge unit
+       testbench
+   * - merge ``release``
+     - ``merge``
+     - ``a_late_within_bound`` in the merge unit testbench, with the same bound of 18 cycles
+   * - sorter ``pairs``
+     - ``sorter_pairs``
+     - ``a_not_prompt_and_delayed`` in ``formal_cbd_sorter``, simulated by
+       ``formal/sorter/sim_formal_cbd_sorter.sv``
 
 What is not proved
 ------------------
@@ -223,21 +271,59 @@ What is not proved
 - ``overflow``. The FIFO has 64 entries and no depth parameter, so no bounded proof fills it. Simulation
   covers it.
 - Times beyond 2^15 ticks, the 56-bit wrap and epoch edges, which are left to simulation.
+- The merge at 56 bits. The merge tasks run on the narrowed time base described below, and the block's
+  widths are covered by the ``merge`` unit test and the simulation above.
+- Anything beyond the depth of each task. A bounded proof says nothing about longer traces, which only
+  the simulation above reaches.
 - Arm, apply and stop, the delayed-window skips (``CNT_DELAY_SKIP``), statistics and records, and the
   accountant, statistics unit, DMA and control, which lie outside the cut.
 
 Merge order and the release bound
 ---------------------------------
 
-``formal/merge/cbd_merge.sby`` checks the merge at four links on a time base narrowed to 16 bits.
-``order`` shows that singles leave in key order and that W never decreases, ``count`` that no single is
-made up or released twice, and ``release`` that once ``o_wmark`` has passed a single its leaf has taken,
-its late event leaves within 18 cycles. All three are bounded at depth 20, ``order`` and ``release``
-with abc bmc3 and ``count`` with smtbmc yices.
+``formal/merge/cbd_merge.sby`` checks the merge at four links. ``order`` shows that singles leave in key
+order, that each single leaves with a W at or after its own time, and that W never decreases. ``count``
+shows that no single is made up or released twice. ``release`` shows that once ``o_wmark`` has passed a
+single its leaf has taken, the root decides on it (a release or a ``late`` event) within 18 cycles, the
+leaf latency of 12 plus 6, with the sorter ready, no arm, no stop and no silent link.
+
+At 56 bits no engine gets past step 15 within the budget, so these tasks define ``CBD_NARROW_TIME``,
+which narrows the time base of ``cbd_pkg`` for them. The merge RTL is the same as in the block.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Constant
+     - Block
+     - Merge proofs
+   * - ``TIME_W``
+     - 56
+     - 16
+   * - ``SUBTICK_W``
+     - 7
+     - 2
+   * - ``KEY_TIME_W``
+     - 32
+     - 8
+   * - ``LATENESS_W``
+     - 16
+     - 4
+   * - ``CLOSE_DELAY`` (units)
+     - 33792
+     - 9
+   * - ``AHEAD_LIMIT`` (units)
+     - 2^31
+     - 2^7
+
+The clamp follows the key width, so its relation to the keys is the one of the block. Every time in
+these tasks stays within 2^6 units of ``FRAME_START``, which sits just below the 16-bit wrap, so the
+wrap is crossed in every trace.
 
 Prompt and delayed pairs
 ------------------------
 
 ``formal/sorter/cbd_sorter.sby`` checks the sorter at the formal sizes. ``pairs`` shows that no pair of
-two tagged singles is counted both as prompt and as delayed, bounded at depth 19 with abc bmc3, and
-``reach`` covers each kind of pair of those singles within the same depth.
+two tagged singles is counted both as prompt and as delayed, and ``reach`` covers each kind of pair of
+those singles within the same depth. Settings change between runs through apply markers, with ``DELAY``
+always above ``WINDOW``, and times start just below the 56-bit wrap.

@@ -569,6 +569,22 @@ module tb_cbd_conservation;
       .landed_nxt     (landed_nxt)
   );
 
+  bind cbd_merge cbd_merge_order_sva #(
+      .NUM_LINKS(NUM_LINKS)
+  ) u_order_sva (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_start     (i_start),
+      .i_item_valid(i_item_valid),
+      .o_item_ready(o_item_ready),
+      .i_item      (i_item),
+      .o_out_valid (o_out_valid),
+      .i_out_ready (i_out_ready),
+      .o_out       (o_out),
+      .o_wmark     (o_wmark),
+      .o_event     (o_event)
+  );
+
   bind formal_cbd_conservation_ingress cbd_conservation_ingress_sva #(
       .QUEUE_W(QUEUE_W)
   ) u_sva (

@@ -28,5 +28,6 @@ dv/formal_sim/cbd_conservation_sva.sv
 dv/formal_sim/cbd_conservation_sorter_sva.sv
 dv/formal_sim/cbd_conservation_merge_sva.sv
 dv/formal_sim/cbd_conservation_ingress_sva.sv
+dv/formal_sim/cbd_merge_order_sva.sv
 dv/formal_sim/tb_cbd_conservation.sv
 -GIN_ORDER=0

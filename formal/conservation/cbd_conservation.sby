@@ -13,7 +13,6 @@
 [tasks]
 chain chain_cut
 sorter sorter_cut
-sorter_marker
 merge merge_cut
 ingress ingress_cut bitwuzla
 chain_reach chain_cut bitwuzla
@@ -26,8 +25,6 @@ chain: mode bmc
 chain: depth 15
 sorter: mode bmc
 sorter: depth 14
-sorter_marker: mode bmc
-sorter_marker: depth 14
 merge: mode bmc
 merge: depth 17
 ingress: mode bmc
@@ -47,8 +44,7 @@ bitwuzla: smtbmc bitwuzla
 
 [script]
 chain_cut: read_slang -DFORMAL -G IN_ORDER=0 -G TICK_SPAN_W=15 -G FRAME_CHECKS=0 -f chain.f --top formal_cbd_conservation
-sorter_cut: read_slang -DFORMAL -G TICK_SPAN_W=15 -G MARKER_CHECK=0 -f sorter.f --top formal_cbd_conservation_sorter
-sorter_marker: read_slang -DFORMAL -G TICK_SPAN_W=15 -f sorter.f --top formal_cbd_conservation_sorter
+sorter_cut: read_slang -DFORMAL -G TICK_SPAN_W=15 -f sorter.f --top formal_cbd_conservation_sorter
 merge_cut: read_slang -DFORMAL -G TICK_SPAN_W=15 -f merge.f --top formal_cbd_conservation_merge
 ingress_cut: read_slang -DFORMAL -G TICK_SPAN_W=15 -f ingress.f --top formal_cbd_conservation_ingress
 prep -auto-top

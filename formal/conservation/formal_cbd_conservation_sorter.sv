@@ -8,7 +8,6 @@ module formal_cbd_conservation_sorter
     parameter int SINGLES_MAX = 8,
     parameter int STEP_W = 11,
     parameter int QUIET_CYCLES = 32,
-    parameter bit MARKER_CHECK = 1'b1,
     parameter int TICK_SPAN_W = 0
 ) (
     input logic i_clk,
@@ -69,12 +68,11 @@ module formal_cbd_conservation_sorter
   as_span_kept :
   assume property (@(posedge i_clk)
       TICK_SPAN_W == 0 || (i_set.frame_start < tick_t'(1 << (TICK_SPAN_W - 1)) &&
-                           i_set.frame_length < FRAME_LEN_W'(1 << (TICK_SPAN_W - 2))));
+                           i_set.frame_length < FRAME_LEN_W'(1 << (TICK_SPAN_W - 3))));
 
   // A frame is longer than the close delay, so nothing of frame k+2 comes before the close of k
   as_length_legal :
-  assume property (@(posedge i_clk)
-      i_set.frame_length > FRAME_LEN_W'(CLOSE_DELAY >> SUBTICK_W));
+  assume property (@(posedge i_clk) i_set.frame_length > FRAME_LEN_W'(CLOSE_DELAY >> SUBTICK_W));
 
 `ifdef FORMAL
   always @(posedge i_clk) begin
@@ -124,22 +122,25 @@ module formal_cbd_conservation_sorter
   time_t single_time;
   time_t single_wmark;
   time_t step_wmark;
+  logic  single_held;
+  logic  single_bank;
 
   function automatic time_t time_earliest(time_t a, time_t b);
     return time_before(a, b) ? a : b;
   endfunction
 
-  assign close_point  = {frame_end_r, SUBTICK_W'(0)} + CLOSE_DELAY;
-  assign single_time  = wmark_r + TIME_W'(i_time_step);
+  assign close_point = {frame_end_r, SUBTICK_W'(0)} + CLOSE_DELAY;
+  assign single_time = wmark_r + TIME_W'(i_time_step);
   assign single_wmark = time_earliest(single_time + TIME_W'(i_wmark_step), close_point);
-  assign step_wmark   = time_earliest(wmark_r + TIME_W'(i_wmark_step), close_point);
+  assign step_wmark = time_earliest(wmark_r + TIME_W'(i_wmark_step), close_point);
+  assign single_held = !time_before(single_time, close_point);
+  assign single_bank = tick_before(single_time[TIME_W-1:SUBTICK_W], frame_end_r) ? bank_r : !bank_r;
 
   always_comb begin
     next_item = '0;
     next_item.kind = i_item_kind;
     if (i_item_kind == ITEM_APPLY || (i_item_kind == ITEM_CLOSE && marker_open_r) ||
-        (i_item_kind == ITEM_SINGLE && (singles_r == SINGLES_W'(SINGLES_MAX) ||
-                                        !time_before(single_time, close_point)))) begin
+        (i_item_kind == ITEM_SINGLE && (singles_r == SINGLES_W'(SINGLES_MAX) || single_held))) begin
       next_item.kind = ITEM_WMARK;
     end
 
@@ -151,8 +152,7 @@ module formal_cbd_conservation_sorter
         next_item.single.energy    = i_energy;
         next_item.single.pileup    = i_pileup;
         next_item.slot.range       = i_slot.range;
-        next_item.slot.bank        = tick_before(single_time[TIME_W-1:SUBTICK_W], frame_end_r) ?
-            bank_r : !bank_r;
+        next_item.slot.bank        = single_bank;
         next_item.wmark            = single_wmark;
       end
       ITEM_CLOSE: begin
@@ -372,10 +372,8 @@ module formal_cbd_conservation_sorter
   assert property (@(posedge i_clk) !checks_on || &bounded);
   a_complete :
   assert property (@(posedge i_clk) !checks_on || &complete);
-  if (MARKER_CHECK) begin : g_marker
-    a_before_marker :
-    assert property (@(posedge i_clk) !checks_on || &before_marker_out);
-  end
+  a_before_marker :
+  assert property (@(posedge i_clk) !checks_on || &before_marker_out);
 
   c_arrival :
   cover property (@(posedge i_clk) checks_on && events[0].valid);
