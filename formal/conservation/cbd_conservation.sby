@@ -4,20 +4,20 @@
 # Run from the repository root: sby -f formal/conservation/cbd_conservation.sby <task>
 #
 # chain          at most one outcome per single, stage by stage, outcome codes, close handshake
-# sorter         at most one outcome per single, with the slot it came with
-# sorter_marker  a close marker leaves the sorter after the outcomes of every single ahead of it
+# sorter         at most one outcome per single, with the slot it came with, and a close marker that
+#                leaves after the outcomes of every single of its frame
 # merge          at most one release or late event per single, slot of its own frame when in range
 # ingress        every single, order drop and dead-tick event matched one for one, in order
 # *_reach        the outcomes and markers those checks talk about do occur within the same depth
 
 [tasks]
-chain chain_cut
-sorter sorter_cut
-merge merge_cut
-ingress ingress_cut bitwuzla
+sorter_reach sorter_cut yices
+chain chain_cut abc
+sorter sorter_cut yices
+merge merge_cut abc
 chain_reach chain_cut bitwuzla
-sorter_reach sorter_cut
-merge_reach merge_cut
+merge_reach merge_cut yices
+ingress ingress_cut abc
 ingress_reach ingress_cut bitwuzla
 
 [options]
@@ -39,7 +39,8 @@ ingress_reach: mode cover
 ingress_reach: depth 16
 
 [engines]
-~bitwuzla: smtbmc yices
+abc: abc bmc3
+yices: smtbmc yices
 bitwuzla: smtbmc bitwuzla
 
 [script]

@@ -39,7 +39,7 @@ module formal_cbd_merge
   // Every compare in the merge is modular, so shifting all times by whole ticks changes
   // nothing. We pin FRAME_START just below the wrap and let every other time move freely in a
   // window around it, so the window spans the wrap.
-  localparam tick_t FRAME_START = tick_t'(-32);
+  localparam tick_t FRAME_START = tick_t'(-8);
 
   // Reset in the first cycle and start in the second
   logic [3:0] step_r = '0;

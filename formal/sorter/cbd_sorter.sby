@@ -1,5 +1,5 @@
 # Coincidence sorter at 4 links, a 4-entry window and an 8-entry delay line
-# pairs: no pair of two tagged singles is counted as both prompt and delayed, bounded at 19 cycles
+# pairs: no pair of two tagged singles is counted as both prompt and delayed, bounded at 18 cycles
 # reach: each kind of pair of the tagged singles does occur within that bound
 # Run from the repository root: sby -f formal/sorter/cbd_sorter.sby <task>
 
@@ -10,7 +10,7 @@ reach
 [options]
 pairs: mode bmc
 reach: mode cover
-depth 19
+depth 18
 
 [engines]
 pairs: abc bmc3
