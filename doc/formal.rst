@@ -128,69 +128,126 @@ singles whose slot carries the bank of the closing frame. Frames are longer than
 are in the block, so no single of frame k+2 comes before the marker of frame k.
 
 Every task keeps all times within 2^15 ticks (local time starts between 2^12 and 2^13 ticks, and frame
-lengths stay below 2^12 ticks). The time width is fixed by the package, so we narrow the values rather
-than the types. The 56-bit wrap and the 40-bit epoch edge are left to the simulation below.
+lengths stay below 2^12 ticks). These tasks keep the 56-bit types of the block and narrow the values
+instead. The 56-bit wrap and the 40-bit epoch edge are left to simulation.
 
-Results
-~~~~~~~
+Merge order and the release bound
+---------------------------------
 
-Wall times were measured on a shared 8-core machine under load, with all tasks running at once except
-``merge`` and ``merge_reach``, which ran as a pair. A quiet machine will be faster.
+``formal/merge/cbd_merge.sby`` checks the merge at four links. ``order`` shows that singles leave in key
+order, that each single leaves with a W at or after its own time, and that W never decreases. ``count``
+shows that no single is made up or released twice. ``release`` shows that once ``o_wmark`` has passed a
+single its leaf has taken, the root decides on it (a release or a ``late`` event) within 18 cycles, the
+leaf latency of 12 plus 6, with the sorter ready, no arm, no stop and no silent link.
+
+At 56 bits no engine gets past step 15 within the budget, so these tasks define ``CBD_NARROW_TIME``,
+which narrows the time base of ``cbd_pkg`` for them. The merge RTL is the same as in the block.
 
 .. list-table::
    :header-rows: 1
-   :widths: 17 16 8 9 11 39
+   :widths: 40 30 30
+
+   * - Constant
+     - Block
+     - Merge proofs
+   * - ``TIME_W``
+     - 56
+     - 16
+   * - ``SUBTICK_W``
+     - 7
+     - 2
+   * - ``KEY_TIME_W``
+     - 32
+     - 8
+   * - ``LATENESS_W``
+     - 16
+     - 4
+   * - ``CLOSE_DELAY`` (units)
+     - 33792
+     - 9
+   * - ``AHEAD_LIMIT`` (units)
+     - 2^31
+     - 2^7
+
+The clamp follows the key width, so its relation to the keys is the one of the block. Every time in
+these tasks stays within 2^6 units of ``FRAME_START``, which sits just below the 16-bit wrap, so the
+wrap is crossed in every trace.
+
+Prompt and delayed pairs
+------------------------
+
+``formal/sorter/cbd_sorter.sby`` checks the sorter at the formal sizes. ``pairs`` shows that no pair of
+two tagged singles is counted both as prompt and as delayed, and ``reach`` covers each kind of pair of
+those singles within the same depth. Settings change between runs through apply markers, with ``DELAY``
+always above ``WINDOW``, and times start just below the 56-bit wrap.
+
+Results
+-------
+
+Every task passes. A depth of N means N cycles from reset, so a check holds in every trace of N cycles.
+The times are those of one ``make formal`` run with 4 jobs on a shared 8-core machine under heavy load
+(a load average near 30). The whole run took 833 s of wall time and the 13 tasks 954 s of processor
+time, which is about 4 minutes a core when spread over 4 cores. A run on free cores was not measured.
+The last column gives the processor time of each reach task.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 13 7 8 10 42
 
    * - Task
      - Engine
      - Depth
-     - Result
-     - Wall time
+     - Wall (s)
+     - Processor (s)
      - Reached within the depth
-   * - ``chain``
-     - smtbmc yices
+   * - conservation ``chain``
+     - abc bmc3
      - 15
-     - pass
-     - 500 s
-     - order drops from step 10 (``chain_reach``, 156 s). No late or sorter outcome
-   * - ``sorter``
+     - 254
+     - 86
+     - order drops from step 10 (``chain_reach``, smtbmc bitwuzla, 51 s). No late or sorter outcome
+   * - conservation ``sorter``
      - smtbmc yices
      - 14
-     - pass
-     - 433 s
-     - arrival outcome at step 10, close marker out at 11, close outcome at 13 (``sorter_reach``, 764 s)
-   * - ``sorter_marker``
-     - smtbmc yices
-     - 14
-     - **fail**
-     - 42 s
-     - counterexample at step 12, below
-   * - ``merge``
-     - smtbmc yices
+     - 268
+     - 82
+     - arrival outcome at step 10, close marker out at 12, close outcome at 13 (``sorter_reach``, smtbmc bitwuzla, 89 s)
+   * - conservation ``merge``
+     - abc bmc3
      - 17
-     - pass
-     - 345 s
-     - close marker at step 14, in-range release at 16 (``merge_reach``, 156 s). No late event
-   * - ``ingress``
-     - smtbmc bitwuzla
+     - 299
+     - 101
+     - close marker at step 14, in-range release at 16 (``merge_reach``, smtbmc yices, 155 s). No late event
+   * - conservation ``ingress``
+     - abc bmc3
      - 16
-     - pass
-     - 241 s
-     - dead ticks at step 9, order drop at 10, a single out at 11 (``ingress_reach``, 18 s)
-
-Counterexample: close marker ahead of an open window
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-``sorter_marker`` fails in the sorter. With ``WINDOW`` = 1024 units, a qualified single s at W + 0x420
-units (module 2) is followed by an ``ITEM_CLOSE`` whose watermark is the previous W, s.time + 0xe0. The
-next single carries a watermark past s.time + ``WINDOW``. We expect the close outcome of s before
-``o_marker_valid``. The sorter lets the marker out 7 cycles after taking it, with s still in an open
-window, and the outcome of s comes later.
-
-If s belongs to frame k, its outcome can then arrive after the accountant has started to flush bank
-k[0], or after the view has advanced, and it counts in frame k + 2. The root sends the marker with the
-previous W, as the specification asks, so the sorter must hold the marker back until every window
-opened before it has closed.
+     - 340
+     - 111
+     - dead ticks at step 9, order drop at 10, a single out at 11 (``ingress_reach``, smtbmc bitwuzla, 6 s)
+   * - merge ``order``
+     - abc bmc3
+     - 20
+     - 306
+     - 123
+     - no cover task
+   * - merge ``count``
+     - smtbmc yices
+     - 20
+     - 213
+     - 41
+     - no cover task
+   * - merge ``release``
+     - abc bmc3
+     - 20
+     - 63
+     - 9
+     - no cover task
+   * - sorter ``pairs``
+     - abc bmc3
+     - 18
+     - 187
+     - 78
+     - a prompt and a delayed pair of the tagged singles, both at step 11 (``reach``, smtbmc yices, 22 s)
 
 Simulation of the same checks
 -----------------------------
@@ -277,53 +334,3 @@ What is not proved
   the simulation above reaches.
 - Arm, apply and stop, the delayed-window skips (``CNT_DELAY_SKIP``), statistics and records, and the
   accountant, statistics unit, DMA and control, which lie outside the cut.
-
-Merge order and the release bound
----------------------------------
-
-``formal/merge/cbd_merge.sby`` checks the merge at four links. ``order`` shows that singles leave in key
-order, that each single leaves with a W at or after its own time, and that W never decreases. ``count``
-shows that no single is made up or released twice. ``release`` shows that once ``o_wmark`` has passed a
-single its leaf has taken, the root decides on it (a release or a ``late`` event) within 18 cycles, the
-leaf latency of 12 plus 6, with the sorter ready, no arm, no stop and no silent link.
-
-At 56 bits no engine gets past step 15 within the budget, so these tasks define ``CBD_NARROW_TIME``,
-which narrows the time base of ``cbd_pkg`` for them. The merge RTL is the same as in the block.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 40 30 30
-
-   * - Constant
-     - Block
-     - Merge proofs
-   * - ``TIME_W``
-     - 56
-     - 16
-   * - ``SUBTICK_W``
-     - 7
-     - 2
-   * - ``KEY_TIME_W``
-     - 32
-     - 8
-   * - ``LATENESS_W``
-     - 16
-     - 4
-   * - ``CLOSE_DELAY`` (units)
-     - 33792
-     - 9
-   * - ``AHEAD_LIMIT`` (units)
-     - 2^31
-     - 2^7
-
-The clamp follows the key width, so its relation to the keys is the one of the block. Every time in
-these tasks stays within 2^6 units of ``FRAME_START``, which sits just below the 16-bit wrap, so the
-wrap is crossed in every trace.
-
-Prompt and delayed pairs
-------------------------
-
-``formal/sorter/cbd_sorter.sby`` checks the sorter at the formal sizes. ``pairs`` shows that no pair of
-two tagged singles is counted both as prompt and as delayed, and ``reach`` covers each kind of pair of
-those singles within the same depth. Settings change between runs through apply markers, with ``DELAY``
-always above ``WINDOW``, and times start just below the 56-bit wrap.

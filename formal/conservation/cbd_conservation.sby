@@ -11,13 +11,13 @@
 # *_reach        the outcomes and markers those checks talk about do occur within the same depth
 
 [tasks]
-sorter_reach sorter_cut yices
-chain chain_cut abc
-sorter sorter_cut yices
-merge merge_cut abc
-chain_reach chain_cut bitwuzla
 merge_reach merge_cut yices
 ingress ingress_cut abc
+merge merge_cut abc
+sorter sorter_cut yices
+chain chain_cut abc
+sorter_reach sorter_cut bitwuzla
+chain_reach chain_cut bitwuzla
 ingress_reach ingress_cut bitwuzla
 
 [options]
