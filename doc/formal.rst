@@ -21,9 +21,9 @@ timed-out task (``FORMAL_TIMEOUT``, 900 s per task by default) fails the target.
 
    sby -f formal/conservation/cbd_conservation.sby merge
 
-The whole target must finish within 15 minutes on 4 cores, and the depths below are chosen to meet that.
-A solver's time grows by a factor of two to four with every step near these depths, so one step more
-than the table gives usually breaks the budget.
+The whole target must finish within 15 minutes on 4 cores, and the depths below fit that budget. Near
+these depths every further step costs about two to three times the solver time of the one before (``order``
+and ``pairs``, for example), so the budget rather than the design sets them.
 
 Conservation
 ------------
@@ -140,8 +140,8 @@ shows that no single is made up or released twice. ``release`` shows that once `
 single its leaf has taken, the root decides on it (a release or a ``late`` event) within 18 cycles, the
 leaf latency of 12 plus 6, with the sorter ready, no arm, no stop and no silent link.
 
-At 56 bits no engine gets past step 15 within the budget, so these tasks define ``CBD_NARROW_TIME``,
-which narrows the time base of ``cbd_pkg`` for them. The merge RTL is the same as in the block.
+To reach depth 20 within the budget, these tasks define ``CBD_NARROW_TIME``, which narrows the time
+base of ``cbd_pkg`` for them. The merge RTL is the same as in the block.
 
 .. list-table::
    :header-rows: 1
@@ -169,9 +169,9 @@ which narrows the time base of ``cbd_pkg`` for them. The merge RTL is the same a
      - 2^31
      - 2^7
 
-The clamp follows the key width, so its relation to the keys is the one of the block. Every time in
-these tasks stays within 2^6 units of ``FRAME_START``, which sits just below the 16-bit wrap, so the
-wrap is crossed in every trace.
+The clamp follows the key width, so its relation to the keys is the one of the block. Every time these
+tasks drive lies within 2^6 units of ``FRAME_START``, which is 32 units below the 16-bit wrap, so times
+on both sides of the wrap occur.
 
 Prompt and delayed pairs
 ------------------------
@@ -328,8 +328,9 @@ What is not proved
 - ``overflow``. The FIFO has 64 entries and no depth parameter, so no bounded proof fills it. Simulation
   covers it.
 - Times beyond 2^15 ticks, the 56-bit wrap and epoch edges, which are left to simulation.
-- The merge at 56 bits. The merge tasks run on the narrowed time base described below, and the block's
-  widths are covered by the ``merge`` unit test and the simulation above.
+- The merge at 56 bits. The merge tasks run on the narrowed time base described above, and the block's
+  widths are only simulated (the ``merge`` unit test and the conservation tests).
+- The release bound with a silent link, an arm or a stop, which ``release`` rules out.
 - Anything beyond the depth of each task. A bounded proof says nothing about longer traces, which only
   the simulation above reaches.
 - Arm, apply and stop, the delayed-window skips (``CNT_DELAY_SKIP``), statistics and records, and the

@@ -1,4 +1,4 @@
-# Watermark merge at four links, bounded model checks of depth 20 on a time base narrowed to 16 bits
+# Watermark merge at four links, bounded model checks of depth 20 on the 16-bit time base of CBD_NARROW_TIME
 # Run from the repository root: sby -f formal/merge/cbd_merge.sby
 #   order    singles leave in key order and W never decreases (output always ready)
 #   count    no single is made up or released twice (output stalls allowed)
