@@ -306,7 +306,8 @@ Every proof property also runs as a concurrent assertion in a test of ``make tes
        testbench
    * - merge ``release``
      - ``merge``
-     - ``a_late_within_bound`` in the merge unit testbench, with the same bound of 18 cycles
+     - ``a_late_within_bound`` in the merge unit testbench, with the same rule of the leaf latency
+       plus 6 cycles (21 cycles at its 32 links)
    * - sorter ``pairs``
      - ``sorter_pairs``
      - ``a_not_prompt_and_delayed`` in ``formal_cbd_sorter``, simulated by
