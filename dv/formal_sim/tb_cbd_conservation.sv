@@ -254,6 +254,7 @@ module tb_cbd_conservation;
     s_set.window = WINDOW_W'(draw_below(int'(WINDOW_MAX) + 1));
     s_set.delay = DELAY_W'(draw_below(int'(DELAY_MAX) + 1));
     s_set.policy = policy_e'(draw_below(3));
+    s_set.frame_length = FRAME_LEN_W'(int'(CLOSE_DELAY >> SUBTICK_W) + 1 + draw_below(1500));
     for (int row = 0; row < NUM_LINKS; row++) s_accept[row] = NUM_LINKS'($urandom());
 
     m_now_init = draw_now();
@@ -566,6 +567,22 @@ module tb_cbd_conservation;
       .late_nxt       (late_nxt),
       .framed_nxt     (framed_nxt),
       .landed_nxt     (landed_nxt)
+  );
+
+  bind cbd_merge cbd_merge_order_sva #(
+      .NUM_LINKS(NUM_LINKS)
+  ) u_order_sva (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_start     (i_start),
+      .i_item_valid(i_item_valid),
+      .o_item_ready(o_item_ready),
+      .i_item      (i_item),
+      .o_out_valid (o_out_valid),
+      .i_out_ready (i_out_ready),
+      .o_out       (o_out),
+      .o_wmark     (o_wmark),
+      .o_event     (o_event)
   );
 
   bind formal_cbd_conservation_ingress cbd_conservation_ingress_sva #(

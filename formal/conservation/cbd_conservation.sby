@@ -4,21 +4,20 @@
 # Run from the repository root: sby -f formal/conservation/cbd_conservation.sby <task>
 #
 # chain          at most one outcome per single, stage by stage, outcome codes, close handshake
-# sorter         at most one outcome per single, with the slot it came with
-# sorter_marker  a close marker leaves the sorter after the outcomes of every single ahead of it
+# sorter         at most one outcome per single, with the slot it came with, and a close marker that
+#                leaves after the outcomes of every single of its frame
 # merge          at most one release or late event per single, slot of its own frame when in range
 # ingress        every single, order drop and dead-tick event matched one for one, in order
 # *_reach        the outcomes and markers those checks talk about do occur within the same depth
 
 [tasks]
-chain chain_cut
-sorter sorter_cut
-sorter_marker
-merge merge_cut
-ingress ingress_cut bitwuzla
+merge_reach merge_cut yices
+ingress ingress_cut abc
+merge merge_cut abc
+sorter sorter_cut yices
+chain chain_cut abc
+sorter_reach sorter_cut bitwuzla
 chain_reach chain_cut bitwuzla
-sorter_reach sorter_cut
-merge_reach merge_cut
 ingress_reach ingress_cut bitwuzla
 
 [options]
@@ -26,8 +25,6 @@ chain: mode bmc
 chain: depth 15
 sorter: mode bmc
 sorter: depth 14
-sorter_marker: mode bmc
-sorter_marker: depth 14
 merge: mode bmc
 merge: depth 17
 ingress: mode bmc
@@ -42,13 +39,13 @@ ingress_reach: mode cover
 ingress_reach: depth 16
 
 [engines]
-~bitwuzla: smtbmc yices
+abc: abc bmc3
+yices: smtbmc yices
 bitwuzla: smtbmc bitwuzla
 
 [script]
 chain_cut: read_slang -DFORMAL -G IN_ORDER=0 -G TICK_SPAN_W=15 -G FRAME_CHECKS=0 -f chain.f --top formal_cbd_conservation
-sorter_cut: read_slang -DFORMAL -G TICK_SPAN_W=15 -G MARKER_CHECK=0 -f sorter.f --top formal_cbd_conservation_sorter
-sorter_marker: read_slang -DFORMAL -G TICK_SPAN_W=15 -f sorter.f --top formal_cbd_conservation_sorter
+sorter_cut: read_slang -DFORMAL -G TICK_SPAN_W=15 -f sorter.f --top formal_cbd_conservation_sorter
 merge_cut: read_slang -DFORMAL -G TICK_SPAN_W=15 -f merge.f --top formal_cbd_conservation_merge
 ingress_cut: read_slang -DFORMAL -G TICK_SPAN_W=15 -f ingress.f --top formal_cbd_conservation_ingress
 prep -auto-top
