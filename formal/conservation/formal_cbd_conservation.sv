@@ -57,6 +57,7 @@ module formal_cbd_conservation
   logic          [         NUM_LINKS-1:0]                  item_ready;
   link_item_t    [         NUM_LINKS-1:0]                  item;
   logic          [         NUM_LINKS-1:0]                  silent;
+  logic          [         NUM_LINKS-1:0]                  lagging;
   lane_event_t   [         NUM_LINKS-1:0]                  lane;
   logic                                                    stream_valid;
   logic                                                    stream_ready;
@@ -235,11 +236,13 @@ module formal_cbd_conservation
         .i_enable        (i_enable[link]),
         .i_now           (now_r),
         .i_silent_timeout(i_silent_timeout),
+        .i_lateness      (i_lateness),
         .i_view          (view),
         .o_item_valid    (item_valid[link]),
         .i_item_ready    (item_ready[link]),
         .o_item          (item[link]),
         .o_silent        (silent[link]),
+        .o_lagging       (lagging[link]),
         .o_lane          (lane[link]),
         .o_malformed     ()
     );
@@ -255,7 +258,7 @@ module formal_cbd_conservation
       .i_item_valid    (item_valid),
       .o_item_ready    (item_ready),
       .i_item          (item),
-      .i_silent        (silent),
+      .i_silent        (silent | lagging),
       .i_now           (now_r),
       .i_lateness      (i_lateness),
       .i_stopping      (1'b0),

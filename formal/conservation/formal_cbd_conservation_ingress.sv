@@ -202,11 +202,13 @@ module formal_cbd_conservation_ingress
       .i_enable        (i_enable),
       .i_now           (now_r),
       .i_silent_timeout(i_silent_timeout),
+      .i_lateness      ('0),
       .i_view          (view),
       .o_item_valid    (item_valid),
       .i_item_ready    (i_item_ready),
       .o_item          (item),
       .o_silent        (),
+      .o_lagging       (),
       .o_lane          (lane),
       .o_malformed     ()
   );
