@@ -6,6 +6,7 @@ import concurrent.futures
 import os
 import re
 import shlex
+import signal
 import subprocess
 import sys
 from pathlib import Path
@@ -46,46 +47,76 @@ def judge(name, returncode, output):
     return "pass", ""
 
 
-def run_logged(command, log, cwd, timeout):
+def run_logged(command, log, cwd, timeout, env=None):
+    # A time-out ends the whole process group, so that a simulator started by a script goes too.
     with open(log, "w") as handle:
+        process = subprocess.Popen(command, cwd=cwd, stdout=handle, stderr=subprocess.STDOUT,
+                                   env=env, start_new_session=True)
         try:
-            result = subprocess.run(command, cwd=cwd, stdout=handle, stderr=subprocess.STDOUT,
-                                    timeout=timeout)
+            return process.wait(timeout=timeout)
         except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
             return None
-    return result.returncode
 
 
-def run_test(test, root, jobs):
-    """Return (status, detail), status being pass, fail, build-error or timeout."""
+def build_test(test, root, work, jobs, coverage=False):
+    """Build a verilator test into work/obj and return (status, detail), status None when built."""
+    binary = root / work / "obj" / f"V{test['top']}"
+    # Warnings do not stop a test build, but an elaboration $error or $fatal does.
+    build = ["verilator", "--binary", "--timing", "--assert", "-Wall", "-Wno-fatal",
+             "-Werror-USERERROR", "-Werror-USERFATAL",
+             "--x-assign", "unique", "--x-initial", "unique", "-j", str(jobs),
+             "--top-module", test["top"], "-f", test["file_list"],
+             "-Mdir", str(work / "obj")]
+    if coverage:
+        build.append("--coverage-line")
+    returncode = run_logged(build, root / work / "build.log", root, BUILD_TIMEOUT)
+    if returncode is None:
+        return "build-error", "build timed out"
+    if returncode != 0 or not binary.exists():
+        return "build-error", f"see {work / 'build.log'}"
+    return None, ""
+
+
+def run_test(test, root, jobs, coverage=None, run_timeout=RUN_TIMEOUT, built=False):
+    """Return (status, detail), status being pass, fail, build-error or timeout.
+
+    With coverage (a folder), the test is built with line and branch coverage in its own work
+    folder and leaves its counts in coverage/<name>.dat.
+    """
     name = test["name"]
-    work = Path("build") / "test" / name
+    work = Path("build") / "coverage" / "test" / name if coverage else Path("build") / "test" / name
     (root / work).mkdir(parents=True, exist_ok=True)
+    env = None
+    data = None
+    if coverage:
+        data = Path(coverage).resolve() / f"{name}.dat"
+        data.parent.mkdir(parents=True, exist_ok=True)
+        if data.exists():
+            data.unlink()
 
     if test["kind"] == "python":
         command = [sys.executable, test["top"], *test["args"]]
+        if data:
+            env = dict(os.environ, CBD_COVERAGE_FILE=str(data))
     else:
+        if not built:
+            status, detail = build_test(test, root, work, jobs, coverage=bool(coverage))
+            if status:
+                return status, detail
         binary = root / work / "obj" / f"V{test['top']}"
-        # Warnings do not stop a test build, but an elaboration $error or $fatal does.
-        build = ["verilator", "--binary", "--timing", "--assert", "-Wall", "-Wno-fatal",
-                 "-Werror-USERERROR", "-Werror-USERFATAL",
-                 "--x-assign", "unique", "--x-initial", "unique", "-j", str(jobs),
-                 "--top-module", test["top"], "-f", test["file_list"],
-                 "-Mdir", str(work / "obj")]
-        returncode = run_logged(build, root / work / "build.log", root, BUILD_TIMEOUT)
-        if returncode is None:
-            return "build-error", "build timed out"
-        if returncode != 0 or not binary.exists():
-            return "build-error", f"see {work / 'build.log'}"
         seeds = [arg for arg in test["args"] if arg.startswith("+verilator+seed+")]
         command = [str(binary), "+verilator+rand+reset+2", f"+name={name}", *test["args"]]
         if not seeds:
             command.insert(2, f"+verilator+seed+{DEFAULT_SEED}")
+        if data:
+            command.append(f"+verilator+coverage+file+{data}")
 
     log = work / "run.log"
-    returncode = run_logged(command, root / log, root, RUN_TIMEOUT)
+    returncode = run_logged(command, root / log, root, run_timeout, env)
     if returncode is None:
-        return "timeout", f"no finish within {RUN_TIMEOUT} s"
+        return "timeout", f"no finish within {run_timeout} s"
     status, detail = judge(name, returncode, (root / log).read_text(errors="replace"))
     return status, detail if status == "pass" else f"{detail}, see {log}"
 
@@ -98,6 +129,8 @@ def main():
     parser.add_argument("--check", action="append", default=[], metavar="NAME=RC",
                         help="count another check (a make target's exit code) in the summary")
     parser.add_argument("-j", dest="workers", type=int, default=os.cpu_count() or 1)
+    parser.add_argument("--coverage", metavar="DIR",
+                        help="build with line and branch coverage and leave the counts in DIR")
     args = parser.parse_args()
 
     root = Path(args.root).resolve()
@@ -125,7 +158,7 @@ def main():
             failed.append(name)
 
     with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
-        futures = {pool.submit(run_test, test, root, jobs): test for test in tests}
+        futures = {pool.submit(run_test, test, root, jobs, args.coverage): test for test in tests}
         for future in concurrent.futures.as_completed(futures):
             test = futures[future]
             status, detail = future.result()

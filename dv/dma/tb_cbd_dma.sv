@@ -130,6 +130,61 @@ module tb_cbd_dma;
     .o_bresp  (bresp)
   );
 
+  // Ring on its own, for the rewind case
+  localparam int RING_LEN_W = $clog2(BURST_MAX + 1);
+  localparam int RING_CASE_SIZE = 8;
+
+  ring_cfg_t                 ring_cfg = '{base: 64'h0000_0001_0200_0000,
+                                          size: RING_PTR_W'(RING_CASE_SIZE),
+                                          rd_ptr: '0};
+  logic                      ring_push = 1'b0;
+  logic [RECORD_W-1:0]       ring_record = '0;
+  logic                      ring_can_accept;
+  logic                      ring_full;
+  logic                      ring_req_valid;
+  logic [RING_LEN_W-1:0]     ring_req_len;
+  logic [HOST_ADDR_W-1:0]    ring_req_addr;
+  logic                      ring_req_wrap;
+  logic                      ring_grant = 1'b0;
+  logic                      ring_rd_en = 1'b0;
+  logic [RECORD_W-1:0]       ring_rd_data;
+  logic                      ring_ack = 1'b0;
+  logic [RING_LEN_W-1:0]     ring_ack_len = '0;
+  logic                      ring_ack_wrap = 1'b0;
+  logic                      ring_halt = 1'b0;
+  logic                      ring_rewind = 1'b0;
+  logic [RING_PTR_W-1:0]     ring_wr_ptr;
+  logic [LOST_COUNT_W-1:0]   ring_pending;
+  logic                      ring_empty;
+
+  cbd_dma_ring #(
+    .DEPTH(16)
+  ) u_ring (
+    .i_clk          (clk),
+    .i_rst_n        (rst_n),
+    .i_cfg          (ring_cfg),
+    .i_flush_timeout(16'd4),
+    .i_push         (ring_push),
+    .i_record       (ring_record),
+    .o_can_accept   (ring_can_accept),
+    .o_ring_full    (ring_full),
+    .o_req_valid    (ring_req_valid),
+    .o_req_len      (ring_req_len),
+    .o_req_addr     (ring_req_addr),
+    .o_req_wrap     (ring_req_wrap),
+    .i_grant        (ring_grant),
+    .i_rd_en        (ring_rd_en),
+    .o_rd_data      (ring_rd_data),
+    .i_ack          (ring_ack),
+    .i_ack_len      (ring_ack_len),
+    .i_ack_wrap     (ring_ack_wrap),
+    .i_halt         (ring_halt),
+    .i_rewind       (ring_rewind),
+    .o_wr_ptr       (ring_wr_ptr),
+    .o_pending      (ring_pending),
+    .o_empty        (ring_empty)
+  );
+
   // Stimulus knobs, set by the test sequence
   int unsigned               lm_percent = 0;
   int unsigned               fr_percent = 0;
@@ -659,6 +714,83 @@ module tb_cbd_dma;
     $display("%-22s error cleared, write pointers %0d/%0d", phase, wr_ptr[LIST], wr_ptr[FRAME]);
   endtask
 
+  // The ring is filled to one slot short of the host read pointer and written out, then rewound
+  // after an error, and records are offered from the first cycle after the rewind. We drive
+  // the ring without cbd_dma, which keeps records back for one more cycle, so that the ring's own
+  // full flag is what must refuse them.
+  task automatic ring_rewind_case();
+    int unsigned taken;
+    int unsigned acked;
+    int unsigned beats_left;
+    int unsigned burst_len;
+    bit          burst_wrap;
+    bit          burst_open;
+    int unsigned wait_ack;
+
+    taken      = 0;
+    acked      = 0;
+    burst_open = 1'b0;
+    beats_left = 0;
+    wait_ack   = 0;
+    while (acked < RING_CASE_SIZE - 1) begin
+      @(negedge clk);
+      ring_ack   = 1'b0;
+      ring_grant = 1'b0;
+      ring_rd_en = 1'b0;
+      ring_push  = ring_can_accept && taken < RING_CASE_SIZE - 1;
+      ring_record = make_record(LIST, 64'(taken));
+      if (ring_push) taken++;
+      if (burst_open && beats_left != 0) begin
+        ring_rd_en = 1'b1;
+        beats_left--;
+        wait_ack = 3;
+      end else if (burst_open && wait_ack != 0) begin
+        wait_ack--;
+        if (wait_ack == 0) begin
+          ring_ack      = 1'b1;
+          ring_ack_len  = RING_LEN_W'(burst_len);
+          ring_ack_wrap = burst_wrap;
+          acked += burst_len;
+          burst_open = 1'b0;
+        end
+      end else if (!burst_open && ring_req_valid) begin
+        ring_grant = 1'b1;
+        burst_len  = int'(ring_req_len);
+        burst_wrap = ring_req_wrap;
+        beats_left = burst_len;
+        burst_open = 1'b1;
+      end
+      if (cycle > WATCHDOG_CYCLES) break;
+    end
+    @(negedge clk);
+    ring_push  = 1'b0;
+    ring_ack   = 1'b0;
+    ring_grant = 1'b0;
+    ring_rd_en = 1'b0;
+    run(2);
+    if (int'(ring_wr_ptr) != RING_CASE_SIZE - 1 || !ring_full || ring_can_accept) begin
+      fail($sformatf("ring case: write pointer %0d, full %b, room %b after filling the ring",
+                     ring_wr_ptr, ring_full, ring_can_accept));
+    end
+
+    // Error, rewind, and traffic straight after
+    @(negedge clk);
+    ring_halt = 1'b1;
+    @(negedge clk);
+    ring_rewind = 1'b1;
+    @(negedge clk);
+    ring_halt   = 1'b0;
+    ring_rewind = 1'b0;
+    repeat (8) begin
+      ring_push = ring_can_accept;
+      if (ring_push) fail("ring case: record taken after the rewind with no free slot");
+      @(negedge clk);
+    end
+    ring_push = 1'b0;
+    $display("ring rewind case       %0d records written, write pointer %0d, full %b", acked,
+             ring_wr_ptr, ring_full);
+  endtask
+
   initial begin
     real rate_short;
     real rate_long;
@@ -798,6 +930,8 @@ module tb_cbd_dma;
     run(1500);
     drain("reset in traffic");
     if (must_find_valid[LIST] || must_find_valid[FRAME]) fail("record of the first cycle after reset lost");
+
+    ring_rewind_case();
 
     $display("bursts outstanding: at most %0d (limit %0d), %0d at an error, memory saw %0d in flight",
              outstanding_max, OUTSTANDING_MAX, in_flight_at_error_max, u_mem.in_flight_max);

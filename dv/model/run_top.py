@@ -20,6 +20,11 @@ BUILD_TIMEOUT = 1800
 RUN_TIMEOUT = 600
 SEED = 1
 
+# The test runner sets CBD_COVERAGE_FILE for a coverage run, and the testbench is then built with
+# coverage in its own folder. The mutant runner sets CBD_BUILD_JOBS.
+COVERAGE_FILE = os.environ.get("CBD_COVERAGE_FILE")
+BUILD_JOBS = os.environ.get("CBD_BUILD_JOBS", str(os.cpu_count() or 1))
+
 
 def file_list(build):
     return ROOT / "dv" / "top" / f"tb_cbd_top_{build}.f"
@@ -46,12 +51,16 @@ def sources(listing, seen=None):
     return seen
 
 
+def build_folder(build_kind):
+    return WORK / (f"{build_kind}_coverage" if COVERAGE_FILE else build_kind)
+
+
 def build(name, build_kind):
     """Build the testbench for one build once, guarded against parallel test runs."""
     listing = file_list(build_kind)
     if not listing.exists():
         return f"testbench file list {listing.relative_to(ROOT)} is missing"
-    folder = WORK / build_kind
+    folder = build_folder(build_kind)
     folder.mkdir(parents=True, exist_ok=True)
     binary = folder / "obj" / "Vtb"
     with open(folder / "build.lock", "w") as lock:
@@ -64,9 +73,11 @@ def build(name, build_kind):
         if binary.exists() and binary.stat().st_mtime >= newest:
             return None
         command = ["verilator", "--binary", "--timing", "--assert", "-Wall", "-Wno-fatal",
-                   "--x-assign", "unique", "--x-initial", "unique", "-j", str(os.cpu_count() or 1),
+                   "--x-assign", "unique", "--x-initial", "unique", "-j", BUILD_JOBS,
                    "--top-module", "tb", "-f", str(listing.relative_to(ROOT)),
                    "-Mdir", str((folder / "obj").relative_to(ROOT)), "-o", "Vtb"]
+        if COVERAGE_FILE:
+            command.append("--coverage-line")
         log = folder / "build.log"
         with open(log, "w") as handle:
             try:
@@ -80,10 +91,12 @@ def build(name, build_kind):
 
 
 def simulate(name, build_kind, stim, out):
-    binary = WORK / build_kind / "obj" / "Vtb"
+    binary = build_folder(build_kind) / "obj" / "Vtb"
     log = WORK / f"{name}.log"
     command = [str(binary), f"+verilator+seed+{SEED}", "+verilator+rand+reset+2",
                f"+stim={stim.relative_to(ROOT)}", f"+out={out.relative_to(ROOT)}", f"+name={name}"]
+    if COVERAGE_FILE:
+        command.append(f"+verilator+coverage+file+{COVERAGE_FILE}")
     started = time.monotonic()
     with open(log, "w") as handle:
         try:

@@ -115,7 +115,9 @@ def main():
     if table.exists():
         rows = [line.split("\t") for line in table.read_text().splitlines()
                 if line and not line.startswith("#") and not line.startswith("id\t")]
-    taken = {(row[1], row[2]) for row in rows}
+    # Retired rows stay in the table, and lines move as the RTL changes, so a line already in the
+    # table is known by its text as well as its number.
+    taken = {(row[1], row[2]) for row in rows} | {(row[1], row[3]) for row in rows}
     next_id = 1 + max((int(row[0][1:]) for row in rows), default=0)
 
     owners = {}
@@ -128,7 +130,7 @@ def main():
             sys.exit(f"{path} belongs to no unit in {args.units}")
         owners[path] = owner
         for number, text, control in candidates(path):
-            if (path, str(number)) not in taken:
+            if (path, str(number)) not in taken and (path, text) not in taken:
                 pools[control].append(f"{path}:{number}")
                 lines[f"{path}:{number}"] = text
 

@@ -5,23 +5,62 @@ import argparse
 import concurrent.futures
 import os
 import shutil
+import subprocess
 import sys
+import time
 from pathlib import Path
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
 import run_tests  # noqa: E402
 
-COPIED = ["rtl", "dv", "syn"]
+COPIED = ["rtl", "dv", "syn", "formal"]
+TOP_RUNNER = "dv/model/run_top.py"
+OUTCOMES = ["killed", "survived", "waived", "equivalent", "timeout", "build-error", "gone",
+            "not-run"]
+TABLE_SIZE = 30
+WAIVED_MAX = 2
+
+# A mutant that runs this much longer than its test on the unchanged tree is stopped. That is
+# no kill, so every testbench carries a cycle watchdog of its own.
+TIME_FACTOR = 4
+TIME_FLOOR = 120
 
 
 def read_rows(path):
     rows = []
-    for line in Path(path).read_text().splitlines():
+    for number, line in enumerate(Path(path).read_text().splitlines(), 1):
         if line and not line.startswith("#") and not line.startswith("id\t"):
-            mutant_id, file, number, old, new, test, unit = line.split("\t")
-            rows.append(dict(id=mutant_id, file=file, line=int(number), old=old, new=new,
+            fields = line.split("\t")
+            if len(fields) != 7 or not fields[2].isdigit():
+                sys.exit(f"{path}:{number}: expected id, file, line, old, new, test and unit")
+            mutant_id, file, number_text, old, new, test, unit = fields
+            rows.append(dict(id=mutant_id, file=file, line=int(number_text), old=old, new=new,
                              test=test, unit=unit))
     return rows
+
+
+def read_retired(path):
+    """Rows taken out of the table, by id, with the reason."""
+    retired = {}
+    if Path(path).exists():
+        for line in Path(path).read_text().splitlines():
+            if line and not line.startswith("#"):
+                mutant_id, reason = line.split("\t", 1)
+                retired[mutant_id] = reason
+    return retired
+
+
+def read_waivers(path):
+    """Survivors that are waived or proved equivalent: {id: (kind, reason)}."""
+    waivers = {}
+    for number, line in enumerate(Path(path).read_text().splitlines(), 1):
+        if not line.strip() or line.startswith("#"):
+            continue
+        fields = line.split("\t")
+        if len(fields) != 3 or fields[1] not in ("waived", "equivalent") or not fields[2].strip():
+            sys.exit(f"{path}:{number}: expected id, waived or equivalent, and the reason")
+        waivers[fields[0]] = (fields[1], fields[2].strip())
+    return waivers
 
 
 def enabled_units(path):
@@ -40,34 +79,102 @@ def copy_tree(source, target):
     for name in COPIED:
         if (source / name).exists():
             shutil.copytree(source / name, target / name,
-                            ignore=shutil.ignore_patterns("__pycache__"))
+                            ignore=shutil.ignore_patterns("__pycache__", "build"))
 
 
-def run_mutant(row, tests, source, work, jobs):
+def find_line(lines, row):
+    """Return the index of the line holding the old text nearest the recorded line, or None."""
+    places = [index for index, text in enumerate(lines) if text.split("//")[0].strip() == row["old"]]
+    if not places:
+        return None
+    return min(places, key=lambda index: (abs(index + 1 - row["line"]), index))
+
+
+def scenario_build(root, name):
+    for line in (root / "dv" / "tests" / "cases" / f"{name}.scn").read_text().splitlines():
+        words = line.split("#", 1)[0].split()
+        if words[:1] == ["build"]:
+            return words[1]
+    return "small"
+
+
+def build(test, root, jobs):
+    """Build the test in the copy. Return (status, detail), status None when built."""
+    if test["kind"] == "verilator":
+        work = Path("build") / "test" / test["name"]
+        (root / work).mkdir(parents=True, exist_ok=True)
+        return run_tests.build_test(test, root, work, jobs)
+    if test["top"] != TOP_RUNNER:
+        return None, ""
+    # The scenario runner builds the top-level testbench only when it is older than its sources,
+    # so we build it here first to tell a build error from a failing run.
+    name = test["args"][0]
+    script = ("import sys; sys.path.insert(0, 'dv/model'); import run_top; "
+              f"problem = run_top.build('{name}', '{scenario_build(root, name)}'); "
+              "print(problem or 'built'); sys.exit(1 if problem else 0)")
+    log = root / "build" / f"{name}_build.log"
+    log.parent.mkdir(parents=True, exist_ok=True)
+    returncode = run_tests.run_logged([sys.executable, "-c", script], log, root,
+                                      run_tests.BUILD_TIMEOUT * 2,
+                                      dict(os.environ, CBD_BUILD_JOBS=str(jobs)))
+    if returncode is None:
+        return "build-error", "build timed out"
+    if returncode != 0:
+        return "build-error", log.read_text(errors="replace").strip().splitlines()[-1]
+    return None, ""
+
+
+def run_in(test, root, jobs, timeout):
+    status, detail = build(test, root, jobs)
+    if status:
+        return status, detail, 0.0
+    started = time.monotonic()
+    status, detail = run_tests.run_test(test, root, jobs, run_timeout=timeout,
+                                        built=test["kind"] == "verilator")
+    return status, detail, time.monotonic() - started
+
+
+def run_mutant(row, tests, timeouts, source, work, jobs):
     copy = work / row["id"]
     copy_tree(source, copy)
     path = copy / row["file"]
+    if not path.exists():
+        return "gone", f"{row['file']} no longer exists"
     lines = path.read_text().split("\n")
-    if row["line"] > len(lines) or row["old"] not in lines[row["line"] - 1]:
-        return "stale", f"'{row['old']}' is not on line {row['line']}"
-    lines[row["line"] - 1] = lines[row["line"] - 1].replace(row["old"], row["new"], 1)
+    index = find_line(lines, row)
+    if index is None:
+        return "gone", f"'{row['old']}' is no longer in {row['file']}"
+    lines[index] = lines[index].replace(row["old"], row["new"], 1)
     path.write_text("\n".join(lines))
+    moved = f"now line {index + 1}, " if index + 1 != row["line"] else ""
 
-    status, detail = run_tests.run_test(tests[row["test"]], copy, jobs)
-    detail = detail.replace("see ", f"see {os.path.relpath(copy)}/")
-    if status == "build-error":
-        return "build-error", detail
-    if status == "pass":
-        return "survived", ""
-    return "killed", f"{status}: {detail}"
+    # The tests of a row run in turn until one fails
+    outcome, detail = "survived", ""
+    for test, timeout in zip(tests, timeouts):
+        status, detail, _ = run_in(test, copy, jobs, timeout)
+        detail = f"{test['name']} " + detail.replace("see ", f"see {os.path.relpath(copy)}/")
+        if status == "build-error":
+            outcome = status
+            break
+        if status == "timeout":
+            outcome = status
+        elif status != "pass":
+            outcome = "killed"
+            break
+    for objects in (copy / "build").glob("**/obj"):
+        shutil.rmtree(objects, ignore_errors=True)
+    return outcome, (moved + detail).rstrip(", ") if outcome != "survived" else moved.rstrip(", ")
 
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--table", default="dv/mutants/mutants.tsv")
+    parser.add_argument("--retired", default="dv/mutants/retired.tsv")
+    parser.add_argument("--waivers", default="dv/mutants/waivers.tsv")
     parser.add_argument("--units", default="dv/mutants/units.txt")
     parser.add_argument("--tests", default="dv/tests.txt")
     parser.add_argument("--work", default="build/mutants")
+    parser.add_argument("-j", dest="workers", type=int, default=os.cpu_count() or 1)
     parser.add_argument("--all-units", action="store_true", help="ignore the unit switches")
     parser.add_argument("ids", nargs="*", help="run only these mutants")
     args = parser.parse_args()
@@ -75,44 +182,86 @@ def main():
     source = Path(".").resolve()
     work = Path(args.work).resolve()
     tests = {test["name"]: test for test in run_tests.read_tests(args.tests)}
-    rows = read_rows(args.table)
+    retired = read_retired(args.retired)
+    waivers = read_waivers(args.waivers)
+    rows = [row for row in read_rows(args.table) if row["id"] not in retired]
+    problems = []
+    if not args.ids and len(rows) != TABLE_SIZE:
+        problems.append(f"the table holds {len(rows)} live rows, not {TABLE_SIZE}")
+    waived = [mutant_id for mutant_id, (kind, _) in waivers.items() if kind == "waived"]
+    if len(waived) > WAIVED_MAX:
+        problems.append(f"{len(waived)} mutants waived, at most {WAIVED_MAX} may be")
+    skipped = []
     if not args.all_units:
         units = enabled_units(args.units)
+        skipped = [row for row in rows if row["unit"] not in units]
         rows = [row for row in rows if row["unit"] in units]
     if args.ids:
         rows = [row for row in rows if row["id"] in args.ids]
     if not rows:
         print(f"FAIL no mutant selected from {args.table}")
         return 1
-    unknown = sorted({row["test"] for row in rows} - tests.keys())
+    for row in rows:
+        row["tests"] = row["test"].split(",")
+    unknown = sorted({name for row in rows for name in row["tests"]} - tests.keys())
     if unknown:
         print(f"FAIL tests not in {args.tests}: {', '.join(unknown)}")
         return 1
+    for row in skipped:
+        print(f"{'not-run':<11} {row['id']} unit {row['unit']} is switched off")
 
-    workers = min(len(rows), os.cpu_count() or 1)
+    workers = max(1, min(args.workers, len(rows)))
     jobs = max(1, (os.cpu_count() or 1) // workers)
 
-    # Every test must pass on the unchanged tree, or a kill means nothing.
+    # Every test must pass on the unchanged tree, or a kill means nothing. Its run time sets the
+    # time-out of its mutants.
     baseline = work / "baseline"
     copy_tree(source, baseline)
-    for name in sorted({row["test"] for row in rows}):
-        status, detail = run_tests.run_test(tests[name], baseline, os.cpu_count() or 1)
-        if status != "pass":
-            print(f"FAIL baseline {name} ({status}: {detail})")
-            return 1
+    names = sorted({name for row in rows for name in row["tests"]})
+    timeouts = {}
+    with concurrent.futures.ThreadPoolExecutor(max_workers=min(workers, len(names))) as pool:
+        futures = {pool.submit(run_in, tests[name], baseline, jobs, run_tests.RUN_TIMEOUT): name
+                   for name in names}
+        for future in concurrent.futures.as_completed(futures):
+            name = futures[future]
+            status, detail, seconds = future.result()
+            if status == "pass":
+                timeouts[name] = max(TIME_FLOOR, TIME_FACTOR * seconds)
+                print(f"baseline    {name} passes in {seconds:.0f} s")
+            else:
+                print(f"FAIL baseline {name} ({status}: {detail})")
 
-    counts = dict.fromkeys(["killed", "survived", "stale", "build-error"], 0)
+    # Top-level scenarios build longest, so they go first.
+    counts = dict.fromkeys(OUTCOMES, 0)
+    counts["not-run"] = len(skipped)
+    runnable = [row for row in rows if all(name in timeouts for name in row["tests"])]
+    for row in rows:
+        if row not in runnable:
+            counts["not-run"] += 1
+            print(f"{'not-run':<11} {row['id']} {row['file']} {row['test']} fails unchanged")
+    runnable.sort(key=lambda row: all(tests[name]["kind"] != "python" for name in row["tests"]))
     with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
-        futures = {pool.submit(run_mutant, row, tests, source, work, jobs): row for row in rows}
+        futures = {pool.submit(run_mutant, row, [tests[name] for name in row["tests"]],
+                               [timeouts[name] for name in row["tests"]], source, work, jobs): row
+                   for row in runnable}
         for future in concurrent.futures.as_completed(futures):
             row = futures[future]
             outcome, detail = future.result()
+            if outcome == "survived" and row["id"] in waivers:
+                outcome, reason = waivers[row["id"]]
+                detail = reason
             counts[outcome] += 1
             print(f"{outcome:<11} {row['id']} {row['file']}:{row['line']} {row['test']} "
-                  f"{detail}".rstrip())
+                  f"{detail}".rstrip(), flush=True)
 
+    stale = [mutant_id for mutant_id in waivers if mutant_id not in {row["id"] for row in rows}]
+    if stale and not args.ids:
+        problems.append(f"waivers for rows not in the table: {', '.join(stale)}")
     print(", ".join(f"{count} {outcome}" for outcome, count in counts.items()))
-    return 0 if counts["killed"] == len(rows) else 1
+    for problem in problems:
+        print(f"FAIL mutants: {problem}")
+    settled = counts["killed"] + counts["waived"] + counts["equivalent"]
+    return 0 if settled == len(rows) + len(skipped) and not problems else 1
 
 
 if __name__ == "__main__":

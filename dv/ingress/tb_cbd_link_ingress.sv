@@ -1,0 +1,234 @@
+// Unit testbench for cbd_link_ingress
+// verilator lint_off BLKSEQ
+// verilator lint_off UNUSEDSIGNAL
+module tb_cbd_link_ingress;
+  import cbd_pkg::*;
+
+  localparam int LINK_ID = 5;
+  localparam longint unsigned WATCHDOG_CYCLES = 200_000;
+  localparam int DRAIN_CYCLES = 400;
+  localparam logic [TICK_W-1:0] NOW_START = TICK_W'(64'h0012_3400);
+
+  logic            clk = 1'b0;
+  logic            rst_n = 1'b0;
+  longint unsigned cycle = 0;
+  int unsigned     errors = 0;
+
+  always #1 clk = ~clk;
+
+  // DUT ports
+  logic               tvalid = 1'b0;
+  logic               tready;
+  logic        [63:0] tdata = '0;
+  logic               run = 1'b0;
+  logic               start = 1'b0;
+  logic               enable = 1'b1;
+  tick_t              now = NOW_START;
+  logic               item_valid;
+  logic               item_ready = 1'b1;
+  link_item_t         item;
+  logic               silent;
+  lane_event_t        lane;
+  logic               malformed;
+
+  cbd_link_ingress #(
+      .LINK_ID(LINK_ID)
+  ) u_dut (
+      .i_clk           (clk),
+      .i_rst_n         (rst_n),
+      .i_tvalid        (tvalid),
+      .o_tready        (tready),
+      .i_tdata         (tdata),
+      .i_run           (run),
+      .i_start         (start),
+      .i_enable        (enable),
+      .i_now           (now),
+      .i_silent_timeout(SILENT_W'(1024)),
+      .i_view          ('0),
+      .o_item_valid    (item_valid),
+      .i_item_ready    (item_ready),
+      .o_item          (item),
+      .o_silent        (silent),
+      .o_lane          (lane),
+      .o_malformed     (malformed)
+  );
+
+  // Stimulus knobs
+  int unsigned     valid_percent = 0;
+  int unsigned     ready_percent = 100;
+  time_t           last_time = '0;
+
+  // Singles taken and not yet seen at the output
+  single_t         expected            [$];
+  longint unsigned taken = 0;
+  longint unsigned offered_refused = 0;
+  longint unsigned seen = 0;
+
+  function automatic void fail(string message);
+    errors++;
+    if (errors <= 20) $display("tb_cbd_link_ingress: cycle %0d: %s", cycle, message);
+  endfunction
+
+  // A single a little behind local time, later than the last one sent
+  function automatic single_word_t next_single();
+    single_word_t word;
+    time_t        stamp;
+    stamp = {now - tick_t'($urandom_range(400, 100)), SUBTICK_W'($urandom)};
+    if (stamp <= last_time) stamp = last_time + time_t'($urandom_range(200, 1));
+    last_time     = stamp;
+    word.kind     = WORD_SINGLE;
+    word.pileup   = 1'($urandom);
+    word.crystal  = CRYSTAL_W'($urandom);
+    word.energy   = ENERGY_W'($urandom);
+    word.time_low = stamp[LINK_TIME_W-1:0];
+    return word;
+  endfunction
+
+  // Before any epoch word, the 40-bit time extends to the value nearest local time
+  function automatic single_t expect_single(single_word_t word);
+    single_t single;
+    time_t   local_time;
+    time_t   candidate;
+    local_time = {now, SUBTICK_W'(0)};
+    candidate  = {local_time[TIME_W-1:LINK_TIME_W], word.time_low};
+    if (candidate > local_time && candidate - local_time > time_t'(1) << (LINK_TIME_W - 1)) begin
+      candidate -= time_t'(1) << LINK_TIME_W;
+    end else if (candidate < local_time && local_time - candidate > time_t'(1) << (LINK_TIME_W - 1)) begin
+      candidate += time_t'(1) << LINK_TIME_W;
+    end
+    single.timestamp = candidate;
+    single.module_id = LINK_W'(LINK_ID);
+    single.crystal   = word.crystal;
+    single.energy    = word.energy;
+    single.pileup    = word.pileup;
+    return single;
+  endfunction
+
+  // Checks on every edge
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG_CYCLES) begin
+      $display("FAIL ingress watchdog at cycle %0d", cycle);
+      $finish;
+    end
+
+    if (tready !== (rst_n && run && enable)) begin
+      fail($sformatf("TREADY %b with reset %b, run %b, enable %b", tready, !rst_n, run, enable));
+    end
+
+    if (rst_n && tvalid && tready) begin
+      expected.push_back(expect_single(single_word_t'(tdata)));
+      taken++;
+    end else if (tvalid) begin
+      offered_refused++;
+    end
+
+    if (rst_n && item_valid && item_ready) begin
+      if (!item.is_single) begin
+        fail("bound item from a link that sent no heartbeat");
+      end else if (expected.size() == 0) begin
+        fail($sformatf("single at %h with none taken", item.single.timestamp));
+      end else begin
+        if (item.single !== expected[0]) begin
+          fail($sformatf("single %h, expected %h", item.single, expected[0]));
+        end
+        void'(expected.pop_front());
+        seen++;
+      end
+    end
+
+    if (rst_n && (lane.drop_valid || malformed))
+      fail("drop or malformed word from an in-order single");
+  end
+
+  // Drivers
+  always @(posedge clk) begin
+    now <= now + 1'b1;
+    item_ready <= $urandom_range(99) < ready_percent;
+    if ($urandom_range(99) < valid_percent) begin
+      tvalid <= 1'b1;
+      if (!tvalid || tready) tdata <= next_single();
+    end else if (!tvalid || tready) begin
+      tvalid <= 1'b0;
+    end
+  end
+
+  task automatic run_cycles(int unsigned cycles);
+    repeat (cycles) @(posedge clk);
+  endtask
+
+  task automatic drain(string phase);
+    valid_percent = 0;
+    ready_percent = 100;
+    run_cycles(DRAIN_CYCLES);
+    if (expected.size() != 0)
+      fail($sformatf("%s: %0d taken singles never came out", phase, expected.size()));
+    $display("%-26s taken %0d, out %0d, refused offers %0d", phase, taken, seen, offered_refused);
+  endtask
+
+  task automatic start_run();
+    @(posedge clk);
+    start <= 1'b1;
+    @(posedge clk);
+    start <= 1'b0;
+    run   <= 1'b1;
+  endtask
+
+  initial begin
+    longint unsigned taken_at_stop;
+
+    // Words offered in reset and while stopped are never taken
+    valid_percent = 100;
+    run_cycles(20);
+    rst_n <= 1'b1;
+    run_cycles(100);
+    if (taken != 0) fail("words taken outside a run");
+
+    // A run with the link disabled, then enabled
+    start_run();
+    enable <= 1'b0;
+    run_cycles(60);
+    if (taken != 0) fail("words taken while the link is disabled");
+    enable <= 1'b1;
+    valid_percent = 40;
+    ready_percent = 90;
+    run_cycles(3000);
+    drain("run");
+
+    // The link disabled and enabled in mid-traffic
+    valid_percent = 40;
+    ready_percent = 90;
+    repeat (6) begin
+      run_cycles($urandom_range(300, 50));
+      enable <= !enable;
+    end
+    enable <= 1'b1;
+    drain("link enable toggled");
+
+    // Stop with words still offered, then a second run
+    valid_percent = 60;
+    ready_percent = 80;
+    run_cycles(1000);
+    run <= 1'b0;
+    drain("stop");
+    taken_at_stop = taken;
+    valid_percent = 100;
+    run_cycles(50);
+    valid_percent = 0;
+    run_cycles(10);
+    if (taken != taken_at_stop) fail("words taken after the stop");
+    start_run();
+    valid_percent = 50;
+    ready_percent = 95;
+    run_cycles(2000);
+    drain("second run");
+
+    if (taken == 0 || seen != taken) fail($sformatf("%0d singles taken, %0d out", taken, seen));
+    if (errors == 0) $display("PASS ingress");
+    else $display("FAIL ingress %0d errors", errors);
+    $finish;
+  end
+
+endmodule
+// verilator lint_on UNUSEDSIGNAL
+// verilator lint_on BLKSEQ
