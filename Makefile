@@ -26,7 +26,7 @@ export TMPDIR := /tmp
 LINT_TARGETS := $(BUILDS:%=lint-%)
 ELAB_TARGETS := $(BUILDS:%=elab-%)
 
-.PHONY: all lint test elab formal model mutants synth clean top-present
+.PHONY: all lint test elab coverage formal model mutants synth clean top-present
 .PHONY: $(LINT_TARGETS) $(ELAB_TARGETS)
 
 all: lint test elab
@@ -43,6 +43,18 @@ $(LINT_TARGETS): lint-%: top-present
 
 test:
 	$(PYTHON) dv/run_tests.py -j $(NPROC) $(TEST_ARGS)
+
+# Line and branch coverage of every test, per build. Failing tests are counted by make test, so
+# the coverage run goes on past them.
+coverage:
+	@rm -rf $(BUILD_DIR)/coverage/data
+	@mkdir -p $(BUILD_DIR)/coverage
+	@echo "coverage run of every test, log in $(BUILD_DIR)/coverage/tests.log"
+	@$(PYTHON) dv/run_tests.py -j $(NPROC) --coverage $(BUILD_DIR)/coverage/data $(TEST_ARGS) \
+	  > $(BUILD_DIR)/coverage/tests.log || true
+	@tail -n 1 $(BUILD_DIR)/coverage/tests.log
+	$(PYTHON) dv/coverage/report.py --data $(BUILD_DIR)/coverage/data \
+	  --logs $(BUILD_DIR)/coverage/test --out $(BUILD_DIR)/coverage
 
 # Latches, loops, undriven and multiply driven nets
 elab: $(ELAB_TARGETS)

@@ -259,11 +259,17 @@ cannot pass without reaching the case it exists for.
 
    * - Counter
      - Scenarios
-   * - ``late``, ``silent``
+   * - ``late``
      - ``silent_midframe``
-   * - ``order``, ``range``
-     - ``order_malformed``, ``bad_epoch_link`` (``range`` and ``silent``)
-   * - ``overflow``, ``fifo_full``
+   * - ``silent``
+     - ``silent_midframe``, ``bad_epoch_link``
+   * - ``order``
+     - ``order_malformed``
+   * - ``range``
+     - ``order_malformed``, ``bad_epoch_link``
+   * - ``overflow``
+     - ``overflow``
+   * - ``fifo_full``
      - ``overflow``
    * - ``delay_skip``
      - ``apply_delay_decrease``
@@ -271,8 +277,12 @@ cannot pass without reaching the case it exists for.
      - ``apply_energy``
    * - ``dma_stall``
      - ``dma_backpressure_10``, ``dma_backpressure_50``
-   * - ``lost_ring``, ``lost_bus``, ``lost_buffer``
-     - ``dma_ring_full``, ``dma_error``, ``stress_all_4ns`` and ``stress_all_16ns``
+   * - ``lost_ring``
+     - ``dma_ring_full``
+   * - ``lost_bus``
+     - ``dma_error``
+   * - ``lost_buffer``
+     - ``stress_all_4ns``, ``stress_all_16ns``
 
 Specification rules
 -------------------
@@ -333,3 +343,37 @@ Results
        output has no stalls or losses
    * - The scenarios on ``cbd_top``
      - Not run through ``dv/run_tests.py`` yet, because ``rtl/cbd_common.f`` does not list the units
+
+Coverage
+--------
+
+``make coverage`` builds every test of ``dv/tests.txt`` again with Verilator line and branch coverage
+(``--coverage-line``) into ``build/coverage/``, runs it, and merges the counts with ``verilator_coverage``
+once per build. ``dv/coverage/report.py`` then reports lines and branches for each RTL file of the build's
+file list. The top-level scenarios count toward the build they run on. A unit testbench counts toward
+both builds, unless its file list sets the sizes of one build (``ctrl_small``) or a define that no build
+has (``cbd_ram_macros``, which is then not counted). Known-failing tests count as well, because coverage
+measures what the stimulus reached. A simulation that stops on an error writes no counts, which is
+reported and allowed only for a known-failing test.
+
+A line is hit when any coverage point Verilator places on it was reached, in any instance. A branch is
+one arm of an ``if``, a ``case`` item or one side of a ``?:``, summed over the instances. Both must reach
+90% in each build. The target also fails when a simulated test left no counts, when a line of a counts
+file or of the exclusion list cannot be parsed, and when an exclusion matches no source line. The merged
+counts and the list of missed lines and branches of each build are left in ``build/coverage/``.
+
+Exclusions are listed in ``dv/coverage/exclusions.txt``, each with its reason. An entry names its source
+line by text rather than by number, so it follows the line as the RTL changes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Excluded
+     - Reason
+   * - Every ``ifndef SYNTHESIS`` region
+     - Assertions and their helper functions check the design and are not part of it
+
+The cover points are read from the table under Cover points and from the logs of the coverage run. A
+point is hit when its scenario carries the ``cover`` directive and the checker reported a nonzero count.
+A missed point fails the target, except in a known-failing scenario, where it is listed as missed.
