@@ -377,3 +377,47 @@ line by text rather than by number, so it follows the line as the RTL changes.
 The cover points are read from the table under Cover points and from the logs of the coverage run. A
 point is hit when its scenario carries the ``cover`` directive and the checker reported a nonzero count.
 A missed point fails the target, except in a known-failing scenario, where it is listed as missed.
+
+Mutants
+-------
+
+``make mutants`` checks that the tests notice faults in the RTL. ``dv/mutants/mutants.tsv`` holds 30
+one-line faults, each with the file and line it was drawn from, the old and the new text, the test that
+must catch it and its unit. ``dv/mutants/draw.py`` drew the lines once with ``shuf`` from a seeded byte
+stream, half from control logic and half from datapath, across the units of ``dv/mutants/units.txt``,
+and applied one operator to each (``==`` to ``!=``, ``&&`` to ``||``, a reset value flipped, and so on).
+The table was committed before any run. Later draws only append rows, and never take a line that is
+already in the table.
+
+For each row the runner copies ``rtl/``, ``dv/``, ``syn/`` and ``formal/`` to ``build/mutants/<id>/``,
+changes the line and runs the row's test in the copy. Because the RTL keeps changing, the line is found
+by its old text, taking the match nearest the recorded line number. Every test first runs on an unchanged
+copy, and its run time there sets the time-out of its mutants (four times as long, at least 120 s). A row
+may name several tests separated by commas, which then run in turn until one fails.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Outcome
+     - Meaning
+   * - killed
+     - The test failed, including by its testbench's cycle watchdog
+   * - survived
+     - The test passed
+   * - timeout
+     - The test ran past its wall-clock time-out. This is no kill
+   * - build-error
+     - The changed RTL did not build. This is no kill, and the row is retired
+   * - gone
+     - The old text is no longer in the file, and the row is retired
+   * - waived, equivalent
+     - A survivor listed in ``dv/mutants/waivers.tsv`` with its reason, or with the equivalence proof
+   * - not-run
+     - The unit is switched off in ``dv/mutants/units.txt``, or its test fails on the unchanged tree
+
+The run passes when every row is killed, waived or proved equivalent, the table holds 30 live rows and
+no more than two are waived. A retired row stays in the table, so that its line is not drawn again, and
+is listed with its reason in ``dv/mutants/retired.tsv``. New rows are then drawn with the same script to
+keep 30. A unit is switched on only while its own tests pass. A survivor gets a new test, and its test
+column is changed to name it.

@@ -13,6 +13,8 @@ from pathlib import Path
 
 BUILD_TIMEOUT = 900
 RUN_TIMEOUT = 600
+# A scenario script builds the top-level testbench inside its own run when it is out of date
+SCRIPT_BUILD_TIMEOUT = 1800
 DEFAULT_SEED = 1
 
 
@@ -98,6 +100,8 @@ def run_test(test, root, jobs, coverage=None, run_timeout=RUN_TIMEOUT, built=Fal
 
     if test["kind"] == "python":
         command = [sys.executable, test["top"], *test["args"]]
+        if not built:
+            run_timeout += SCRIPT_BUILD_TIMEOUT
         if data:
             env = dict(os.environ, CBD_COVERAGE_FILE=str(data))
     else:

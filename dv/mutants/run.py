@@ -129,12 +129,17 @@ def run_in(test, root, jobs, timeout):
     if status:
         return status, detail, 0.0
     started = time.monotonic()
-    status, detail = run_tests.run_test(test, root, jobs, run_timeout=timeout,
-                                        built=test["kind"] == "verilator")
+    status, detail = run_tests.run_test(test, root, jobs, run_timeout=timeout, built=True)
     return status, detail, time.monotonic() - started
 
 
 def run_mutant(row, tests, timeouts, source, work, jobs):
+    started = time.monotonic()
+    outcome, detail = mutate_and_run(row, tests, timeouts, source, work, jobs)
+    return outcome, detail, time.monotonic() - started
+
+
+def mutate_and_run(row, tests, timeouts, source, work, jobs):
     copy = work / row["id"]
     copy_tree(source, copy)
     path = copy / row["file"]
@@ -174,7 +179,9 @@ def main():
     parser.add_argument("--units", default="dv/mutants/units.txt")
     parser.add_argument("--tests", default="dv/tests.txt")
     parser.add_argument("--work", default="build/mutants")
-    parser.add_argument("-j", dest="workers", type=int, default=os.cpu_count() or 1)
+    parser.add_argument("-j", dest="workers", type=int, default=os.cpu_count() or 1,
+                        help="mutants at a time")
+    parser.add_argument("--build-jobs", type=int, help="compile jobs of each build")
     parser.add_argument("--all-units", action="store_true", help="ignore the unit switches")
     parser.add_argument("ids", nargs="*", help="run only these mutants")
     args = parser.parse_args()
@@ -211,7 +218,7 @@ def main():
         print(f"{'not-run':<11} {row['id']} unit {row['unit']} is switched off")
 
     workers = max(1, min(args.workers, len(rows)))
-    jobs = max(1, (os.cpu_count() or 1) // workers)
+    jobs = args.build_jobs or max(1, (os.cpu_count() or 1) // workers)
 
     # Every test must pass on the unchanged tree, or a kill means nothing. Its run time sets the
     # time-out of its mutants.
@@ -246,13 +253,13 @@ def main():
                    for row in runnable}
         for future in concurrent.futures.as_completed(futures):
             row = futures[future]
-            outcome, detail = future.result()
+            outcome, detail, seconds = future.result()
             if outcome == "survived" and row["id"] in waivers:
                 outcome, reason = waivers[row["id"]]
                 detail = reason
             counts[outcome] += 1
             print(f"{outcome:<11} {row['id']} {row['file']}:{row['line']} {row['test']} "
-                  f"{detail}".rstrip(), flush=True)
+                  f"({seconds:.0f} s) {detail}".rstrip(), flush=True)
 
     stale = [mutant_id for mutant_id in waivers if mutant_id not in {row["id"] for row in rows}]
     if stale and not args.ids:
@@ -261,7 +268,7 @@ def main():
     for problem in problems:
         print(f"FAIL mutants: {problem}")
     settled = counts["killed"] + counts["waived"] + counts["equivalent"]
-    return 0 if settled == len(rows) + len(skipped) and not problems else 1
+    return 0 if settled == len(rows) and not problems else 1
 
 
 if __name__ == "__main__":
