@@ -378,6 +378,33 @@ The cover points are read from the table under Cover points and from the logs of
 point is hit when its scenario carries the ``cover`` directive and the checker reported a nonzero count.
 A missed point fails the target, except in a known-failing scenario, where it is listed as missed.
 
+Measured by ``make coverage``. The per-file figures are in the target's output.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 14 22 22 26
+
+   * - Build
+     - Tests
+     - Lines
+     - Branches
+     - Lowest files (lines, branches)
+   * - large
+     - 22
+     - 2695 of 2799 (96.3%)
+     - 725 of 754 (96.2%)
+     - ``cbd_acct_sequencer`` 87.3%, 81.6%, ``cbd_acct_timebase`` 84.2%, ``cbd_merge_root`` 90.8%, 88.1%
+   * - small
+     - 47
+     - 2733 of 2799 (97.6%)
+     - 739 of 754 (98.0%)
+     - ``cbd_merge_root`` 92.8%, 92.9%, ``cbd_ctrl_regs`` 93.8% of lines
+
+All 16 cover points are hit. ``formal_sim`` and ``formal_sim_any_order`` stop on an assertion and leave
+no counts, and ``cbd_ram_macros`` is not counted because no build uses the macro RAMs. The large build is
+lower in the accountant because only the throughput and stress scenarios run on it, and none of them
+applies settings, arms or stops in the middle of a frame.
+
 Mutants
 -------
 
@@ -421,3 +448,34 @@ no more than two are waived. A retired row stays in the table, so that its line 
 is listed with its reason in ``dv/mutants/retired.tsv``. New rows are then drawn with the same script to
 keep 30. A unit is switched on only while its own tests pass. A survivor gets a new test, and its test
 column is changed to name it.
+
+Three rows survived their first run and were given new unit tests. M001 holds the DMA ring's full flag
+clear for the cycle after a rewind. Inside ``cbd_dma`` that cycle never takes a record, because the error
+state still blocks pushes, so the ``dma`` test drives a second ``cbd_dma_ring`` on its own through a
+fill, a rewind and traffic straight after. M006 raises TREADY outside a run and is caught by ``ingress``,
+which checks TREADY against reset, run and link enable on every cycle. M012 and M014 are caught by
+``merge_node``, which checks the node's queues and the bound replacement against a reference model, and by
+``merge_leaf``, which checks that a running leaf takes items whenever its queue has room, from the first
+cycle after start.
+
+Results of ``make mutants`` and of single-row runs, with the row's test:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 84
+
+   * - Outcome
+     - Rows
+   * - killed (24)
+     - M001 to M004, M006 to M017, M020 to M023, M025, M026, M028, M029
+   * - waived (2)
+     - M005 and M027, both equivalent, with the reasons in ``dv/mutants/waivers.tsv``
+   * - survived (4)
+     - M018, M019, M024, M030
+
+The survivors still need a test or a proof. M019 and M024 add a loop pass at an index one past the array,
+whose write is dropped, and M030 changes the reset value of ``change_c_r``, which ``change_b_r`` masks in
+the first cycle after reset. All three look equivalent, but an eqy run on ``cbd_sorter_records`` proved
+only 628 of its 4680 partitions in ten minutes and was stopped. M018 leaves ``apply_published_r`` clear
+after the root moves W to ``APPLY_TIME``, so the apply marker goes out one decision later behind a
+repeated watermark item, which no test observes.
