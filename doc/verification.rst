@@ -326,11 +326,17 @@ cannot pass without reaching the case it exists for.
 
    * - Counter
      - Scenarios
-   * - ``late``, ``silent``
+   * - ``late``
      - ``silent_midframe``, ``lagging_link``
-   * - ``order``, ``range``
-     - ``order_malformed``, ``bad_epoch_link`` (``range`` and ``silent``)
-   * - ``overflow``, ``fifo_full``
+   * - ``silent``
+     - ``silent_midframe``, ``bad_epoch_link``
+   * - ``order``
+     - ``order_malformed``
+   * - ``range``
+     - ``order_malformed``, ``bad_epoch_link``
+   * - ``overflow``
+     - ``overflow``
+   * - ``fifo_full``
      - ``overflow``
    * - ``delay_skip``
      - ``apply_delay_decrease``
@@ -338,9 +344,12 @@ cannot pass without reaching the case it exists for.
      - ``apply_energy``
    * - ``dma_stall``
      - ``dma_backpressure_10``, ``dma_backpressure_50``
-   * - ``lost_ring``, ``lost_bus``, ``lost_buffer``
-     - ``dma_ring_full``, ``dma_error``, ``stress_all_4ns``, ``stress_all_16ns`` and
-       ``dense_partners_below``
+   * - ``lost_ring``
+     - ``dma_ring_full``
+   * - ``lost_bus``
+     - ``dma_error``
+   * - ``lost_buffer``
+     - ``stress_all_4ns``, ``stress_all_16ns``, ``dense_partners_below``
 
 Specification rules
 -------------------
@@ -424,3 +433,139 @@ queue and busy tick rules. The two rows that name an RTL ran the same scenarios 
      - Passes: four frames (three closed by W and the truncated one), 777,740 singles counted, 159,969
        list-mode records, decision latency 772 cycles against the bound of 1201. The simulation of 1.4
        million cycles took 33 minutes on a fully loaded machine, and the check 90 seconds and 1.3 GB
+
+Coverage
+--------
+
+``make coverage`` builds every test of ``dv/tests.txt`` again with Verilator line and branch coverage
+(``--coverage-line``) into ``build/coverage/``, runs it, and merges the counts with ``verilator_coverage``
+once per build. ``dv/coverage/report.py`` then reports lines and branches for each RTL file of the build's
+file list. The top-level scenarios count toward the build they run on. A unit testbench counts toward
+both builds, unless its file list sets the sizes of one build (``ctrl_small``) or a define that no build
+has (``cbd_ram_macros``, which is then not counted). Known-failing tests count as well, because coverage
+measures what the stimulus reached. A simulation that stops on an error writes no counts, which is
+reported and allowed only for a known-failing test.
+
+A line is hit when any coverage point Verilator places on it was reached, in any instance. A branch is
+one arm of an ``if``, a ``case`` item or one side of a ``?:``, summed over the instances. Both must reach
+90% in each build. The target also fails when a simulated test left no counts, when a line of a counts
+file or of the exclusion list cannot be parsed, and when an exclusion matches no source line. The merged
+counts and the list of missed lines and branches of each build are left in ``build/coverage/``.
+
+Exclusions are listed in ``dv/coverage/exclusions.txt``, each with its reason. An entry names its source
+line by text rather than by number, so it follows the line as the RTL changes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Excluded
+     - Reason
+   * - Every ``ifndef SYNTHESIS`` region
+     - Assertions and their helper functions check the design and are not part of it
+
+The cover points are read from the table under Cover points and from the logs of the coverage run. A
+point is hit when its scenario carries the ``cover`` directive and the checker reported a nonzero count.
+A missed point fails the target, except in a known-failing scenario, where it is listed as missed.
+
+Measured by ``make coverage``. The per-file figures are in the target's output.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 14 22 22 26
+
+   * - Build
+     - Tests
+     - Lines
+     - Branches
+     - Lowest files (lines, branches)
+   * - large
+     - 22
+     - 2695 of 2799 (96.3%)
+     - 725 of 754 (96.2%)
+     - ``cbd_acct_sequencer`` 87.3%, 81.6%, ``cbd_acct_timebase`` 84.2%, ``cbd_merge_root`` 90.8%, 88.1%
+   * - small
+     - 47
+     - 2733 of 2799 (97.6%)
+     - 739 of 754 (98.0%)
+     - ``cbd_merge_root`` 92.8%, 92.9%, ``cbd_ctrl_regs`` 93.8% of lines
+
+All 16 cover points are hit. ``formal_sim`` and ``formal_sim_any_order`` stop on an assertion and leave
+no counts, and ``cbd_ram_macros`` is not counted because no build uses the macro RAMs. The large build is
+lower in the accountant because only the throughput and stress scenarios run on it, and none of them
+applies settings, arms or stops in the middle of a frame.
+
+Mutants
+-------
+
+``make mutants`` checks that the tests notice faults in the RTL. ``dv/mutants/mutants.tsv`` holds 30
+one-line faults, each with the file and line it was drawn from, the old and the new text, the test that
+must catch it and its unit. ``dv/mutants/draw.py`` drew the lines once with ``shuf`` from a seeded byte
+stream, half from control logic and half from datapath, across the units of ``dv/mutants/units.txt``,
+and applied one operator to each (``==`` to ``!=``, ``&&`` to ``||``, a reset value flipped, and so on).
+The table was committed before any run. Later draws only append rows, and never take a line that is
+already in the table.
+
+For each row the runner copies ``rtl/``, ``dv/``, ``syn/`` and ``formal/`` to ``build/mutants/<id>/``,
+changes the line and runs the row's test in the copy. Because the RTL keeps changing, the line is found
+by its old text, taking the match nearest the recorded line number. Every test first runs on an unchanged
+copy, and its run time there sets the time-out of its mutants (four times as long, at least 120 s). A row
+may name several tests separated by commas, which then run in turn until one fails.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Outcome
+     - Meaning
+   * - killed
+     - The test failed, including by its testbench's cycle watchdog
+   * - survived
+     - The test passed
+   * - timeout
+     - The test ran past its wall-clock time-out. This is no kill
+   * - build-error
+     - The changed RTL did not build. This is no kill, and the row is retired
+   * - gone
+     - The old text is no longer in the file, and the row is retired
+   * - waived, equivalent
+     - A survivor listed in ``dv/mutants/waivers.tsv`` with its reason, or with the equivalence proof
+   * - not-run
+     - The unit is switched off in ``dv/mutants/units.txt``, or its test fails on the unchanged tree
+
+The run passes when every row is killed, waived or proved equivalent, the table holds 30 live rows and
+no more than two are waived. A retired row stays in the table, so that its line is not drawn again, and
+is listed with its reason in ``dv/mutants/retired.tsv``. New rows are then drawn with the same script to
+keep 30. A unit is switched on only while its own tests pass. A survivor gets a new test, and its test
+column is changed to name it.
+
+Three rows survived their first run and were given new unit tests. M001 holds the DMA ring's full flag
+clear for the cycle after a rewind. Inside ``cbd_dma`` that cycle never takes a record, because the error
+state still blocks pushes, so the ``dma`` test drives a second ``cbd_dma_ring`` on its own through a
+fill, a rewind and traffic straight after. M006 raises TREADY outside a run and is caught by ``ingress``,
+which checks TREADY against reset, run and link enable on every cycle. M012 and M014 are caught by
+``merge_node``, which checks the node's queues and the bound replacement against a reference model, and by
+``merge_leaf``, which checks that a running leaf takes items whenever its queue has room, from the first
+cycle after start.
+
+Results of ``make mutants`` and of single-row runs, with the row's test:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 84
+
+   * - Outcome
+     - Rows
+   * - killed (24)
+     - M001 to M004, M006 to M017, M020 to M023, M025, M026, M028, M029
+   * - waived (2)
+     - M005 and M027, both equivalent, with the reasons in ``dv/mutants/waivers.tsv``
+   * - survived (4)
+     - M018, M019, M024, M030
+
+The survivors still need a test or a proof. M019 and M024 add a loop pass at an index one past the array,
+whose write is dropped, and M030 changes the reset value of ``change_c_r``, which ``change_b_r`` masks in
+the first cycle after reset. All three look equivalent, but an eqy run on ``cbd_sorter_records`` proved
+only 628 of its 4680 partitions in ten minutes and was stopped. M018 leaves ``apply_published_r`` clear
+after the root moves W to ``APPLY_TIME``, so the apply marker goes out one decision later behind a
+repeated watermark item, which no test observes.
