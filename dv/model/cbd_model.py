@@ -918,6 +918,8 @@ class Ingress:
         self.first_word = {}
         self.errors = []
         self.episode_singles = defaultdict(list)
+        # TREADY rises one cycle after the start takes effect, so the first word taken dates it
+        self.first_taken = min((cycle for cycle, _, _ in words), default=None)
         epoch = {}
         previous = {}
         for cycle, link, value in words:
@@ -1590,7 +1592,10 @@ class Model:
                 frame.closed = (watermark.first_above(units, "high", run.start),
                                 watermark.first_above(units, "low", run.start) + PIPE)
             if index < 2:
-                frame.opened = (run.start, run.start + WRITE_EFFECT)
+                opened = run.start + WRITE_EFFECT
+                if result.ingress.first_taken is not None:
+                    opened = max(run.start, min(opened, result.ingress.first_taken - 1))
+                frame.opened = (run.start, opened)
             else:
                 before = frames[index - 2].closed
                 frame.opened = (before[0], min(POS_INF, before[1] + FRAME_DRAIN))

@@ -44,7 +44,10 @@ class Observed:
         key = words[0]
         number = lambda text: int(text, 0)
         if key == "refused":
-            self.refused.append((number(words[1]), number(words[2]), int(words[3], 16)))
+            # refused <first> <link> <data> [<last>]: offered and held from first to last
+            first = number(words[1])
+            last = number(words[4]) if len(words) > 4 else first
+            self.refused.append((first, number(words[2]), int(words[3], 16), last))
         elif key == "regread":
             self.registers.append(("R", number(words[1]), number(words[2]), number(words[3]),
                                    self._response(words[4])))
@@ -83,7 +86,7 @@ class Checker:
         self.info = []
         self.matched = self._match_registers()
         responses = {index: entry[4] for index, entry in self.matched.items()}
-        refused = {(cycle, link) for cycle, link, _ in observed.refused}
+        refused = {(cycle, link) for cycle, link, _, _ in observed.refused}
         capacity = self._fit_capacity(refused, responses) if stim.episodes else None
         self.model = cbd_model.Model(stim, refused=refused, responses=responses, capacity=capacity)
         self.failures += [f"model: {error}" for error in self.model.errors]
@@ -179,20 +182,35 @@ class Checker:
     # Link ports
 
     def check_refusals(self):
-        seen = {(cycle, link) for cycle, link, _ in self.observed.refused}
-        words = {(cycle, link) for cycle, link, _ in self.stim.words}
-        for cycle, link in sorted(seen - words):
-            self.failures.append(f"refused word at cycle {cycle} link {link} was never offered")
+        """Words are held until taken, so every word line is a handshake and every refused span
+        ends at the handshake of the same word, or at the end of the run."""
+        taken = {(cycle, link): value for cycle, link, value in self.stim.words}
         wrong = []
+        for first, link, value, last in self.observed.refused:
+            if last < first:
+                wrong.append(f"refused span {first} to {last} on link {link} is empty")
+                continue
+            if (last + 1, link) in taken:
+                if taken[(last + 1, link)] != value:
+                    wrong.append(f"word refused from {first} on link {link} changed before it "
+                                 "was taken")
+            elif self.observed.cycles is not None and last < self.observed.cycles:
+                wrong.append(f"word refused from {first} to {last} on link {link} was never "
+                             "taken")
+            for cycle in range(first, last + 1):
+                if self._port_state(cycle, link) is True:
+                    wrong.append(f"word at cycle {cycle} link {link} refused, TREADY should be "
+                                 "high")
+                    break
         for cycle, link, _ in self.stim.words:
-            state = self.model.port.get((cycle, link))
-            if (cycle, link) not in self.model.port:
-                state = self.model.control.port_state(cycle, link)
-            if state is True and (cycle, link) in seen:
-                wrong.append(f"word at cycle {cycle} link {link} refused, TREADY should be high")
-            elif state is False and (cycle, link) not in seen:
+            if self._port_state(cycle, link) is False:
                 wrong.append(f"word at cycle {cycle} link {link} taken, TREADY should be low")
         self.failures += wrong
+
+    def _port_state(self, cycle, link):
+        if (cycle, link) in self.model.port:
+            return self.model.port[(cycle, link)]
+        return self.model.control.port_state(cycle, link)
 
     # Overflow capacity
 
@@ -460,10 +478,11 @@ class Checker:
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("name")
-    parser.add_argument("--stim", help="stimulus file (default build/top/<name>.stim)")
+    parser.add_argument("--stim", help="stimulus as the testbench sent it "
+                        "(default build/top/<name>.sent.stim)")
     parser.add_argument("--out", help="testbench output (default build/top/<name>.out)")
     args = parser.parse_args()
-    stim_path = Path(args.stim or ROOT / "build" / "top" / f"{args.name}.stim")
+    stim_path = Path(args.stim or ROOT / "build" / "top" / f"{args.name}.sent.stim")
     out_path = Path(args.out or ROOT / "build" / "top" / f"{args.name}.out")
     for path in (stim_path, out_path):
         if not path.exists():

@@ -3,7 +3,6 @@
 
 import argparse
 import bisect
-import random
 import sys
 from collections import defaultdict
 from pathlib import Path
@@ -71,6 +70,7 @@ class Generator:
         self.directives = [f"#@ scenario {name}"]
         self.accesses = []
         self.words = []
+        self.spans = []
         self.syncs = []
         self.resets = []
         self.end = None
@@ -361,9 +361,9 @@ class Generator:
         self.add_word(cycle, link, pileup << 61 | crystal << 50 | energy << 40 | low, movable)
 
     def poisson(self, words, options):
+        """Background traffic, drawn by the behavioural detectors of the testbench."""
         first, last = int(words[1], 0), int(words[2], 0)
-        rng = random.Random(self.evaluate(options.get("seed", str(self.seed))) * 7919 + first)
-        links = self.link_list(options.get("links", "all"))
+        seed = self.evaluate(options.get("seed", str(self.seed))) * 7919 + first
         rate = float(options.get("rate", "0.0178"))
         late_low, late_high = (int(part) for part in options.get(
             "lateness", f"0:{self.lateness - 128}").split(":"))
@@ -371,60 +371,24 @@ class Generator:
         inside = float(options.get("inwindow", "0.6"))
         pileup = float(options.get("pileup", "0.0"))
         dead_low, dead_high = (int(part) for part in options.get("dead", "0:0").split(":"))
-        epochs = options.get("epochs", "auto")
-        begin = None
+        epochs = int(options.get("epochs", "auto") == "auto")
+        begin = -1
         if "begin" in options:
             begin = self.evaluate(options["begin"], first) * cbd_model.UNITS_PER_TICK
-        quiet = [tuple(int(part, 0) for part in span.split(":"))
-                 for span in options.get("quiet", "").split(",") if span]
+        quiet = ",".join(f"{int(low, 0)}:{int(high, 0)}" for low, high in
+                         (span.split(":") for span in options.get("quiet", "").split(",") if span))
+        if not 0 <= late_low <= late_high or period < 1 or dead_low > dead_high:
+            raise ScenarioError("poisson needs 0 <= lateness low <= high, heartbeat >= 1 and "
+                                "dead low <= high")
         energy_low, energy_high = self.energy
-        outside = [value for value in range(1024) if not energy_low <= value <= energy_high]
-        start_tick = self.local(first) - late_high
-        stop_tick = self.local(last) - late_high
-        for link in links:
-            items = []
-            time = start_tick * cbd_model.UNITS_PER_TICK
-            end = stop_tick * cbd_model.UNITS_PER_TICK
-            while rate > 0:
-                time += max(1, int(rng.expovariate(rate) * cbd_model.UNITS_PER_TICK))
-                if time >= end:
-                    break
-                if begin is None or time >= begin:
-                    items.append((time, 0))
-            beat = start_tick + rng.randrange(period)
-            while beat < stop_tick:
-                items.append((beat * cbd_model.UNITS_PER_TICK, 1))
-                beat += period
-            items.sort()
-            arrival = first - 1
-            previous_epoch = None
-            for time, kind in items:
-                tick = time // cbd_model.UNITS_PER_TICK
-                lateness = rng.randint(late_low, late_high)
-                arrival = max(arrival + 1, self.cycle_of(tick + lateness, first))
-                if arrival + 1 > last or any(low <= arrival <= high + 1 for low, high in quiet):
-                    continue
-                # The ASIC sends the new epoch just ahead of the first word past its wrap.
-                epoch = (time >> 40) & 0xFFFF
-                if epochs == "auto" and previous_epoch is not None and epoch != previous_epoch:
-                    self.add_word(arrival, link, 1 << 62 | epoch)
-                    arrival += 1
-                previous_epoch = epoch
-                lag = self.local(arrival) - tick
-                if lag >= self.lateness - 64:
-                    raise ScenarioError(f"link {link} lags {lag} ticks at cycle {arrival}")
-                low = time & cbd_model.LOW_MASK
-                if kind == 1:
-                    dead = rng.randint(dead_low, dead_high) if tick >= self.frame_start else 0
-                    self.add_word(arrival, link, 2 << 62 | dead << 40 | low, movable=True)
-                    continue
-                if rng.random() < inside or not outside:
-                    energy = rng.randint(energy_low, energy_high)
-                else:
-                    energy = rng.choice(outside)
-                flag = int(rng.random() < pileup)
-                crystal = rng.randrange(2048)
-                self.add_word(arrival, link, flag << 61 | crystal << 50 | energy << 40 | low)
+        fields = [f"seed={seed}", f"rate={rate!r}", f"heartbeat={period}",
+                  f"lateness={late_low}:{late_high}", f"inwindow={inside!r}", f"pileup={pileup!r}",
+                  f"dead={dead_low}:{dead_high}", f"dead_from={self.frame_start}",
+                  f"energy={energy_low}:{energy_high}", f"begin={begin}", f"epochs={epochs}"]
+        if quiet:
+            fields.append(f"quiet={quiet}")
+        for link in self.link_list(options.get("links", "all")):
+            self.spans.append((first, f"poisson {first} {last} {link} " + " ".join(fields)))
 
     def link_list(self, text):
         if text == "all":
@@ -497,10 +461,13 @@ class Generator:
         if not any(line.startswith("host ") for line in self.header):
             lines.append("host 64 64")
         lines += self.header
+        for when, kind, amount in sorted(self.time_events):
+            lines.append(f"timebase {when} {amount if kind == 'load' else 0}")
         events = [(cycle, 0, line) for cycle, line in self.accesses]
         events += [(cycle, 1, f"sync {cycle}") for cycle in self.syncs]
         events += [(cycle, 2, f"reset {cycle} {length}") for cycle, length in self.resets]
-        events += [(cycle, 3, f"word {cycle} {link} {value:016x}")
+        events += [(cycle, 3, line) for cycle, line in self.spans]
+        events += [(cycle, 4, f"word {cycle} {link} {value:016x}")
                    for cycle, link, value in self.words]
         events.sort(key=lambda event: (event[0], event[1]))
         lines += [line for _, _, line in events]

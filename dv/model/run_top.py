@@ -79,11 +79,12 @@ def build(name, build_kind):
     return None
 
 
-def simulate(name, build_kind, stim, out):
+def simulate(name, build_kind, stim, out, sent):
     binary = WORK / build_kind / "obj" / "Vtb"
     log = WORK / f"{name}.log"
     command = [str(binary), f"+verilator+seed+{SEED}", "+verilator+rand+reset+2",
-               f"+stim={stim.relative_to(ROOT)}", f"+out={out.relative_to(ROOT)}", f"+name={name}"]
+               f"+stim={stim.relative_to(ROOT)}", f"+out={out.relative_to(ROOT)}",
+               f"+sent={sent.relative_to(ROOT)}", f"+name={name}"]
     started = time.monotonic()
     with open(log, "w") as handle:
         try:
@@ -113,6 +114,7 @@ def main():
     WORK.mkdir(parents=True, exist_ok=True)
     stim_path = WORK / f"{name}.stim"
     out_path = WORK / f"{name}.out"
+    sent_path = WORK / f"{name}.sent.stim"
 
     try:
         text = gen_stim.generate(name)
@@ -120,25 +122,37 @@ def main():
         print(f"FAIL {name} {error}")
         return 1
     stim_path.write_text(text)
-    stim = cbd_model.Stimulus(text, name)
+    build_kind = next((line.split()[1] for line in text.splitlines()
+                       if line.startswith("build ")), None)
+    if build_kind not in cbd_model.BUILDS:
+        print(f"FAIL {name} stimulus has no known build")
+        return 1
 
     if not args.no_sim:
-        problem = build(name, stim.build)
+        problem = build(name, build_kind)
         if problem:
             print(f"FAIL {name} {problem}")
             return 1
-        if out_path.exists():
-            out_path.unlink()
-        problem, lines = simulate(name, stim.build, stim_path, out_path)
+        for path in (out_path, sent_path):
+            if path.exists():
+                path.unlink()
+        problem, lines = simulate(name, build_kind, stim_path, out_path, sent_path)
         if problem:
             for line in lines:
                 print(f"  tb: {line}")
             print(f"FAIL {name} {problem}")
             return 1
-    if not out_path.exists():
-        print(f"FAIL {name} no {out_path.relative_to(ROOT)}")
-        return 1
+    for path in (out_path, sent_path):
+        if not path.exists():
+            print(f"FAIL {name} no {path.relative_to(ROOT)}")
+            return 1
 
+    # The model reads the words as the block took them, which the testbench wrote
+    try:
+        stim = cbd_model.Stimulus(sent_path.read_text(), name)
+    except ValueError as error:
+        print(f"FAIL {name} {error}")
+        return 1
     checker = check.Checker(stim, check.Observed(out_path.read_text()))
     passed = checker.run()
     for line in checker.info:

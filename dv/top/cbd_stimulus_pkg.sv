@@ -18,10 +18,32 @@ package cbd_stimulus_pkg;
     logic [1:0]  resp;
   } reg_access_t;
 
+  // Background traffic of one link between two cycles, drawn by its detector
+  class cbd_poisson_span;
+    longint first;
+    longint last;
+    longint seed;
+    real    rate = 0.0178;
+    int     heartbeat = 64;
+    int     late_low = 0;
+    int     late_high = 896;
+    real    inwindow = 0.6;
+    real    pileup = 0.0;
+    int     dead_low = 0;
+    int     dead_high = 0;
+    longint dead_from = 0;
+    int     energy_low = 0;
+    int     energy_high = 1023;
+    longint begin_units = -1;
+    bit     epochs = 1'b1;
+    longint quiet_first[$];
+    longint quiet_last[$];
+  endclass
+
   // A run can hold millions of word lines, so tokens stay as positions in the line and numbers
   // are read in place.
   class cbd_stimulus;
-    localparam int TOKENS_MAX = 8;
+    localparam int TOKENS_MAX = 20;
 
     // Contents
     string       build_name = "";
@@ -40,6 +62,12 @@ package cbd_stimulus_pkg;
     longint      word_cycle[LINKS_MAX][$];
     logic [63:0] word_data[LINKS_MAX][$];
     longint      words_total = 0;
+    cbd_poisson_span spans[LINKS_MAX][$];
+    longint      timebase_cycle[$];
+    longint      timebase_tick[$];
+
+    // Lines the model reads besides the words, in file order
+    string       kept_lines[$];
     int unsigned errors = 0;
 
     // Limits of the testbench that reads it
@@ -159,6 +187,81 @@ package cbd_stimulus_pkg;
       return 1'b1;
     endfunction
 
+    function bit parse_option(cbd_poisson_span span, string text);
+      int    equals = -1;
+      string key;
+      string value;
+      longint first;
+      longint last;
+      int    start;
+
+      for (int index = 0; index < text.len(); index++) begin
+        if (text.getc(index) == "=") begin
+          equals = index;
+          break;
+        end
+      end
+      if (equals <= 0 || equals == text.len() - 1) return 1'b0;
+      key = text.substr(0, equals - 1);
+      value = text.substr(equals + 1, text.len() - 1);
+
+      case (key)
+        "seed":      return $sscanf(value, "%d", span.seed) == 1;
+        "rate":      return $sscanf(value, "%f", span.rate) == 1 && span.rate >= 0.0;
+        "heartbeat": return $sscanf(value, "%d", span.heartbeat) == 1 && span.heartbeat > 0;
+        "lateness":  return $sscanf(value, "%d:%d", span.late_low, span.late_high) == 2;
+        "inwindow":  return $sscanf(value, "%f", span.inwindow) == 1;
+        "pileup":    return $sscanf(value, "%f", span.pileup) == 1;
+        "dead":      return $sscanf(value, "%d:%d", span.dead_low, span.dead_high) == 2;
+        "dead_from": return $sscanf(value, "%d", span.dead_from) == 1;
+        "energy":    return $sscanf(value, "%d:%d", span.energy_low, span.energy_high) == 2;
+        "begin":     return $sscanf(value, "%d", span.begin_units) == 1;
+        "epochs":    begin
+          span.epochs = (value == "1");
+          return value == "0" || value == "1";
+        end
+        "quiet": begin
+          start = 0;
+          for (int index = 0; index <= value.len(); index++) begin
+            if (index == value.len() || value.getc(index) == ",") begin
+              if ($sscanf(value.substr(start, index - 1), "%d:%d", first, last) != 2) return 1'b0;
+              span.quiet_first.push_back(first);
+              span.quiet_last.push_back(last);
+              start = index + 1;
+            end
+          end
+          return 1'b1;
+        end
+        default: return 1'b0;
+      endcase
+    endfunction
+
+    // poisson <first> <last> <link> key=value ..., spans of one link must not overlap
+    function bit parse_poisson();
+      logic [63:0]     value[3];
+      cbd_poisson_span span;
+      int              link;
+      int              count;
+
+      if (!token_number(1, value[0]) || !token_number(2, value[1]) ||
+          !token_number(3, value[2]) || value[2] >= 64'(num_links) || value[1] < value[0]) begin
+        return 1'b0;
+      end
+      span = new();
+      span.first = longint'(value[0]);
+      span.last = longint'(value[1]);
+      link = int'(value[2]);
+      for (int token = 4; token < token_count; token++) begin
+        if (!parse_option(span, token_text(token))) return 1'b0;
+      end
+      if (span.late_low < 0 || span.late_high < span.late_low) return 1'b0;
+      if (span.dead_high < span.dead_low) return 1'b0;
+      count = spans[link].size();
+      if (count != 0 && spans[link][count-1].last >= span.first) return 1'b0;
+      spans[link].push_back(span);
+      return 1'b1;
+    endfunction
+
     // reg <cycle> W <addr> <data> [<response> [<wstrb>]] or reg <cycle> R <addr> [<data>]
     function bit parse_access();
       logic [63:0] value;
@@ -211,6 +314,15 @@ package cbd_stimulus_pkg;
 
       // Words make up nearly all of a file, so they go first
       if (token_count == 4 && token_is(0, "word")) return parse_word();
+      if (token_count >= 4 && token_is(0, "poisson")) return parse_poisson();
+      if (token_count == 3 && token_is(0, "timebase")) begin
+        if (!token_number(1, value[0]) || !token_number(2, value[1])) return 1'b0;
+        timebase_cycle.push_back(longint'(value[0]));
+        timebase_tick.push_back(longint'(value[1]));
+        return 1'b1;
+      end
+      kept_lines.push_back(line);
+      if (token_count == 0) return 1'b1;
       if (token_count >= 4 && token_is(0, "reg")) return parse_access();
 
       if (token_count == 2 && token_is(0, "build")) begin
@@ -276,8 +388,11 @@ package cbd_stimulus_pkg;
 
       while ($fgets(line, file) != 0) begin
         line_number++;
+        if (line.len() != 0 && line.getc(line.len() - 1) == 8'h0A) begin
+          line = line.substr(0, line.len() - 2);
+        end
         split();
-        if (token_count != 0 && !parse_line()) begin
+        if (!parse_line()) begin
           error($sformatf("%s line %0d not understood (%s)", path, line_number, token_text(0)));
         end
       end

@@ -156,6 +156,7 @@ module tb
   string       name;
   string       stim_path;
   string       out_path;
+  string       sent_path;
   bit          stimulus_ready = 1'b0;
   int unsigned errors = 0;
 
@@ -168,8 +169,13 @@ module tb
   // Results
   reg_result_t reg_results[$];
   longint      irq_rises[$];
-  longint      refused_cycle[NUM_LINKS][$];
+  longint      sent_cycle[NUM_LINKS][$];
+  logic [63:0] sent_data[NUM_LINKS][$];
+  longint      refused_first[NUM_LINKS][$];
+  longint      refused_last[NUM_LINKS][$];
   logic [63:0] refused_data[NUM_LINKS][$];
+  longint unsigned singles_drawn = 0;
+  longint unsigned asic_dropped = 0;
   int unsigned links_collected = 0;
   bit          collect = 1'b0;
   bit          reg_done = 1'b0;
@@ -196,7 +202,9 @@ module tb
 
   // Detectors, one per link
   for (genvar link = 0; link < NUM_LINKS; link++) begin : g_link
-    cbd_detector u_detector (
+    cbd_detector #(
+      .LINK(link)
+    ) u_detector (
       .i_clk   (clk),
       .i_cycle (cycle),
       .o_tvalid(link_tvalid[link]),
@@ -208,14 +216,23 @@ module tb
 
     initial begin
       wait (stimulus_ready);
-      u_detector.word_cycle = stimulus.word_cycle[link];
-      u_detector.word_data = stimulus.word_data[link];
+      u_detector.directed_cycle = stimulus.word_cycle[link];
+      u_detector.directed_data = stimulus.word_data[link];
+      u_detector.spans = stimulus.spans[link];
+      u_detector.timebase_cycle = stimulus.timebase_cycle;
+      u_detector.timebase_tick = stimulus.timebase_tick;
       stimulus.word_cycle[link].delete();
       stimulus.word_data[link].delete();
 
       wait (collect);
-      refused_cycle[link] = u_detector.refused_cycle;
+      u_detector.close_refusal();
+      sent_cycle[link] = u_detector.sent_cycle;
+      sent_data[link] = u_detector.sent_data;
+      refused_first[link] = u_detector.refused_first;
+      refused_last[link] = u_detector.refused_last;
       refused_data[link] = u_detector.refused_data;
+      singles_drawn += u_detector.singles_drawn;
+      asic_dropped += u_detector.asic_dropped;
       links_collected++;
     end
   end
@@ -278,15 +295,14 @@ module tb
   );
 
   // Protocol monitors
-  cbd_axis_monitor #(
+  bind cbd_top cbd_axis_monitor #(
     .NUM_LINKS(NUM_LINKS)
   ) u_axis_monitor (
-    .i_clk   (clk),
-    .i_rst_n (rst_n),
-    .i_cycle (cycle),
-    .i_tvalid(link_tvalid),
-    .i_tready(link_tready),
-    .i_tdata (link_tdata)
+    .i_clk   (i_clk),
+    .i_rst_n (i_rst_n),
+    .i_tvalid(i_link_tvalid),
+    .i_tready(o_link_tready),
+    .i_tdata (i_link_tdata)
   );
 
   cbd_axil_monitor #(
@@ -342,15 +358,18 @@ module tb
   cbd_latency_probe #(
     .NUM_LINKS(NUM_LINKS)
   ) u_latency (
-    .i_clk   (clk),
-    .i_rst_n (rst_n),
-    .i_cycle (cycle),
-    .i_tvalid(link_tvalid),
-    .i_tready(link_tready),
-    .i_tdata (link_tdata),
-    .i_lane  (lane_events),
-    .i_merge (merge_event),
-    .i_sorter(sorter_events)
+    .i_clk       (clk),
+    .i_rst_n     (rst_n),
+    .i_cycle     (cycle),
+    .i_tvalid    (link_tvalid),
+    .i_tready    (link_tready),
+    .i_tdata     (link_tdata),
+    .i_lane      (lane_events),
+    .i_merge     (merge_event),
+    .i_item_valid(dut.u_merge.o_out_valid),
+    .i_item_ready(dut.u_merge.i_out_ready),
+    .i_item      (dut.u_merge.o_out),
+    .i_sorter    (sorter_events)
   );
 
   cbd_top_coverage #(
@@ -407,6 +426,8 @@ module tb
     u_host.max_records = stimulus.host_max;
 
     end_cycle = stimulus.end_cycle;
+    u_latency.timebase_cycle = stimulus.timebase_cycle;
+    u_latency.timebase_tick = stimulus.timebase_tick;
     reg_accesses = stimulus.reg_accesses;
     sync_cycles = stimulus.sync_cycles;
     reset_start = stimulus.reset_start;
@@ -416,6 +437,7 @@ module tb
   initial begin
     if (!$value$plusargs("stim=%s", stim_path)) stim_path = "";
     if (!$value$plusargs("out=%s", out_path)) out_path = "";
+    if (!$value$plusargs("sent=%s", sent_path)) sent_path = "";
     if (!$value$plusargs("name=%s", name)) begin
       name = stim_path;
       for (int index = name.len() - 1; index >= 0; index--) begin
@@ -429,8 +451,8 @@ module tb
       end
     end
 
-    if (stim_path == "" || out_path == "") begin
-      $display("FAIL %s needs +stim=<file> and +out=<file>", name);
+    if (stim_path == "" || out_path == "" || sent_path == "") begin
+      $display("FAIL %s needs +stim=<file>, +out=<file> and +sent=<file>", name);
       $finish;
     end
 
@@ -455,6 +477,7 @@ module tb
 
   function automatic void follow_settings(reg_result_t result);
     if (!result.write || result.resp != RESP_OKAY) return;
+    u_latency.note_write(result.addr, result.data);
     if (result.addr == ADDR_WINDOW) window_setting = result.data[WINDOW_W-1:0];
     if (result.addr == ADDR_POLICY) policy_setting = policy_e'(result.data[1:0]);
   endfunction
@@ -560,14 +583,14 @@ module tb
     forever begin
       pick = -1;
       for (int link = 0; link < NUM_LINKS; link++) begin
-        if (next[link] < refused_cycle[link].size() &&
-            (pick < 0 || refused_cycle[link][next[link]] < refused_cycle[pick][next[pick]])) begin
+        if (next[link] < refused_first[link].size() &&
+            (pick < 0 || refused_first[link][next[link]] < refused_first[pick][next[pick]])) begin
           pick = link;
         end
       end
       if (pick < 0) break;
-      $fdisplay(file, "refused %0d %0d 0x%016h", refused_cycle[pick][next[pick]], pick,
-                refused_data[pick][next[pick]]);
+      $fdisplay(file, "refused %0d %0d 0x%016h %0d", refused_first[pick][next[pick]], pick,
+                refused_data[pick][next[pick]], refused_last[pick][next[pick]]);
       next[pick]++;
     end
 
@@ -589,6 +612,38 @@ module tb
     foreach (irq_rises[index]) $fdisplay(file, "irq_rise %0d", irq_rises[index]);
     $fdisplay(file, "latency_max %0d", u_latency.latency_max);
     $fdisplay(file, "cycles %0d", cycle);
+    $fclose(file);
+  endtask
+
+  // The stimulus the model reads: every line but the words and their generators, then every
+  // word the block took at the cycle of its handshake
+  task automatic write_sent();
+    int          file;
+    int unsigned next[NUM_LINKS];
+    int          pick;
+
+    file = $fopen(sent_path, "w");
+    if (file == 0) begin
+      error($sformatf("cannot write %s", sent_path));
+      return;
+    end
+    foreach (stimulus.kept_lines[index]) $fdisplay(file, "%s", stimulus.kept_lines[index]);
+    $fdisplay(file, "# Words taken at the link ports, written by the testbench");
+
+    foreach (next[link]) next[link] = 0;
+    forever begin
+      pick = -1;
+      for (int link = 0; link < NUM_LINKS; link++) begin
+        if (next[link] < sent_cycle[link].size() &&
+            (pick < 0 || sent_cycle[link][next[link]] < sent_cycle[pick][next[pick]])) begin
+          pick = link;
+        end
+      end
+      if (pick < 0) break;
+      $fdisplay(file, "word %0d %0d %016h", sent_cycle[pick][next[pick]], pick,
+                sent_data[pick][next[pick]]);
+      next[pick]++;
+    end
     $fclose(file);
   endtask
 
@@ -616,6 +671,7 @@ module tb
   // End of the run: let the register accesses finish, drain the rings, write the results
   initial begin
     longint refused_total;
+    longint sent_total;
 
     wait (stimulus_ready);
     while (cycle < end_cycle) @(posedge clk);
@@ -626,25 +682,37 @@ module tb
     collect = 1'b1;
     wait (links_collected == NUM_LINKS);
     refused_total = 0;
-    foreach (refused_cycle[link]) refused_total += longint'(refused_cycle[link].size());
+    sent_total = 0;
+    foreach (refused_first[link]) refused_total += longint'(refused_first[link].size());
+    foreach (sent_cycle[link]) sent_total += longint'(sent_cycle[link].size());
     write_results();
+    write_sent();
     sample_coverage();
 
-    $display("tb: %0d cycles, %0d words, %0d refused, %0d register accesses", cycle,
-             stimulus.words_total, refused_total, reg_results.size());
+    $display("tb: %0d cycles, %0d directed words, %0d words taken, %0d held before taken", cycle,
+             stimulus.words_total, sent_total, refused_total);
+    $display("tb: %0d register accesses", reg_results.size());
+    $display("tb: %0d background singles drawn, %0d words dropped in full detector buffers",
+             singles_drawn, asic_dropped);
     $display("tb: %0d list-mode and %0d frame records, %0d host visits, %0d restarts, %0d bursts",
              u_host.records[0].size(), u_host.records[1].size(), u_host.visits, u_host.restarts,
              u_mem.bursts);
-    $display("tb: latency_max %0d (module %0d, decided at %0d), %0d singles undecided at the end",
+    $display("tb: decision latency max %0d cycles (module %0d, decided at %0d), bound %0d",
              u_latency.latency_max, u_latency.latency_max_module, u_latency.latency_max_cycle,
-             u_latency.undecided());
+             u_latency.bound_max);
+    $display("tb: latency of %0d singles measured, %0d outside the premise, %0d decided %s",
+             u_latency.measured, u_latency.exempt, u_latency.outside_sorter,
+             $sformatf("before the sorter, %0d undecided at the end", u_latency.undecided()));
+    $display("tb: latency premise broken in %0d cycles with a link silent, %0d with a link %s",
+             u_latency.silent_cycles, u_latency.lagging_cycles,
+             $sformatf("behind, sorter stalled in %0d cycles", u_latency.stall_cycles));
     if (u_latency.unmatched != 0) begin
-      $display("NOTE latency probe: %0d outcome events had no undecided single",
+      $display("NOTE latency probe: %0d decisions or sorter entries matched no single",
                u_latency.unmatched);
     end
 
-    errors += u_axis_monitor.errors + u_axil_monitor.errors + u_axi_monitor.errors +
-              u_host.errors + u_mem.errors;
+    errors += dut.u_axis_monitor.errors + u_axil_monitor.errors + u_axi_monitor.errors +
+              u_host.errors + u_mem.errors + u_latency.errors;
     if (errors == 0) $display("PASS %s", name);
     else $display("FAIL %s (%0d testbench errors)", name, errors);
     $finish;
