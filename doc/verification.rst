@@ -9,11 +9,14 @@ block.
 
 One test runs in four steps. A scenario (``dv/tests/cases/<name>.scn``) is a short hand-written text.
 ``dv/model/gen_stim.py`` expands it into a stimulus file (``build/top/<name>.stim``) of register accesses,
-link words, reset and sync pulses. The testbench ``dv/top/tb_cbd_top.sv`` reads the stimulus, drives the
-block and writes ``build/top/<name>.out`` with the refused words, the register responses, every record the
-host model found in the two rings, the bus monitor's DMA stall count and the decision latency.
-``dv/model/check.py`` then runs ``dv/model/cbd_model.py`` on the same stimulus and compares. The test passes
-only when the testbench printed its own ``PASS`` line and the checker found no difference.
+directed link words, background traffic spans, reset and sync pulses. The testbench ``dv/top/tb_cbd_top.sv``
+reads the stimulus, draws the background traffic in its detector models, drives the block and writes two
+files. ``build/top/<name>.out`` holds the refused words, the register responses, every record the host
+model found in the two rings, the bus monitor's DMA stall count and the decision latency.
+``build/top/<name>.sent.stim`` is the stimulus again with every word the block took, at the cycle of its
+handshake, in place of the directed words and traffic spans. ``dv/model/check.py`` then runs
+``dv/model/cbd_model.py`` on the sent stimulus and compares. The test passes only when the testbench
+printed its own ``PASS`` line and the checker found no difference.
 
 Running the tests
 -----------------
@@ -62,20 +65,123 @@ cycle and ``S`` is ``FRAME_START`` of the current run, with ``u=`` adding time u
      - One access. A write may give the expected response and ``strobe=``. A read may give the expected
        value, or ``mask/value``
    * - ``poisson <first> <last> ...``
-     - Background traffic per link: Poisson singles at ``rate`` per tick, heartbeats every ``heartbeat``
-       ticks, lateness drawn from ``lateness=lo:hi``, ``inwindow`` share in the energy window,
-       ``pileup`` share flagged, ASIC dead ticks, epoch words at each 40-bit wrap, ``quiet`` spans
+     - Background traffic per link, drawn by the testbench detectors: Poisson singles at ``rate`` per
+       tick, heartbeats every ``heartbeat`` ticks, lateness drawn from ``lateness=lo:hi``, ``inwindow``
+       share in the energy window, ``pileup`` share flagged, ASIC dead ticks, epoch words at each 40-bit
+       wrap, ``quiet`` spans, and a ``seed``
    * - ``single``, ``heartbeat``, ``epoch``, ``word``, ``burst``
      - Directed words. ``single auto <link> t=..`` picks the cycle that gives the word the 100-tick lag of
        the heartbeat background, so the link stays in order
    * - ``expect lossless|latency|cover <counter>``, ``episode``
      - Directives for the checker, passed on as ``#@`` comment lines
 
-The testbench ignores ``#@`` lines. The checker reads them: ``lossless`` requires every record and no loss
-counter, ``latency`` bounds the measured decision latency, ``cover`` requires a counter to be nonzero in
-some frame, ``episode`` marks a blocked-merge burst and ``expect`` gives a masked read value. One stimulus
-field goes beyond the shared format: a register write may carry the write strobe as a seventh field
-(``reg <cycle> W <addr> <data> <response> <wstrb>``). Only ``regs_strobe`` uses it.
+The testbench ignores ``#@`` lines and copies them to the sent stimulus. The checker reads them:
+``lossless`` requires every record and no loss counter, ``latency`` bounds the largest decision latency
+in the checker as well, ``cover`` requires a counter to be nonzero in some frame, ``episode`` marks a
+blocked-merge burst and ``expect`` gives a masked read value. A register write may carry the write
+strobe as a seventh field (``reg <cycle> W <addr> <data> <response> <wstrb>``). Only ``regs_strobe``
+uses it. Two kinds of stimulus line exist only for the testbench, and the sent stimulus drops them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 44 56
+
+   * - Line
+     - Meaning
+   * - ``timebase <cycle> <tick>``
+     - The scenario expects local time to be ``tick`` at ``cycle`` and to count up from there. One line
+       per reset and time load
+   * - ``poisson <first> <last> <link> key=value ...``
+     - One traffic span of one link, with ``seed``, ``rate``, ``heartbeat``, ``lateness``,
+       ``inwindow``, ``pileup``, ``dead``, ``dead_from`` (first tick with dead ticks), ``energy``
+       (window the ``inwindow`` share falls in), ``begin`` (first single time in units, -1 for none),
+       ``epochs`` and ``quiet``. Spans of one link must not overlap
+
+Top-level testbench
+-------------------
+
+Each link is driven by a behavioural detector module (``cbd_detector``). It draws its own traffic from a
+seeded generator, so the words come from SystemVerilog and are not played back from a list. Within a
+span it draws single times with exponential gaps at the given rate and heartbeats at a fixed period from
+a random phase, and merges them in time order (a single goes ahead of a heartbeat at the same time). Each
+word gets a lateness from the span's range and arrives when local time reaches its own time plus that
+lateness, one word per cycle at most, so a word pushed back by the one before it lags a little more.
+Before the first word whose 40-bit time has wrapped it sends an epoch word. Heartbeats carry dead ticks
+from the first tick of the run on. Arrivals inside a ``quiet`` span are left out, which is how a link
+goes silent and revives, and a span ends when an arrival would reach its last cycle. A link with no span
+running sends nothing.
+
+The link follows AXI4-Stream. Once TVALID is high, TVALID and TDATA hold until TREADY is high at a rising
+edge. A word offered while TREADY is low (outside a run, in reset, on a disabled link) therefore waits
+and is taken in the first cycle TREADY rises again, and the words behind it wait in a 16-word buffer
+standing in for the ASIC output buffer. A word that finds the buffer full is dropped in the detector and
+never reaches the link, so the model never sees it. An epoch word dropped that way is sent again ahead
+of the next word that gets in. The detectors are not reset with the block, so a word held at a reset
+stays on the link.
+
+Directed words from the scenario go into their own queue and are offered from their cycle on, ahead of
+any background word due in the same cycle. They are held until taken like every other word.
+
+Every word taken is logged with the cycle of its handshake, and every refusal as a span from the first
+refused cycle to the last. The checker requires TREADY not decided low at every handshake and not
+decided high at every refused cycle, and each refused span must end at the handshake of the same word
+unless the run ends first.
+
+An AXI4-Stream checker (``cbd_axis_monitor``) is bound into ``cbd_top`` on every link. Its concurrent
+assertions require that TVALID never falls before the handshake, that TDATA is stable while TVALID is
+high and TREADY low, that TVALID and TDATA are never X, and that TREADY is low in reset. A failed
+assertion fails the test. The register slave and the AXI4 master have their own monitors.
+
+Decision latency
+~~~~~~~~~~~~~~~~
+
+The release bound says a single reaches its decision within ``LATENESS`` + ``DELAY`` + 64 cycles of its
+arrival at the link port. The probe (``cbd_latency_probe``) measures this for every single, matched by
+module and timestamp, from the cycle its word is taken to the cycle its decision is seen, and fails the
+test on any single above the bound. Here ``LATENESS`` is the register value when the single reached the
+sorter and ``DELAY`` is the single's own setting rounded up to ticks. The log line of every top-level test
+gives the largest latency, the module and cycle it came from, the bound, and how many singles were
+measured.
+
+No port and no point named in the interface specification shows a single's outcome, because outcomes are
+only visible as counts in the frame records. We therefore observe the outcome event ports that feed the
+accountant and the stream from the merge to the sorter.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Signal
+     - Use
+   * - ``u_merge.o_out``, ``o_out_valid`` and ``i_out_ready``
+     - Each single taken by the sorter, with its module and 56-bit time, which identifies it (module and
+       the low 40 bits of time match the link word). Apply markers and the W that every item carries
+   * - ``u_sorter.o_events[0]``
+     - ``energy``, ``pileup`` and ``window_full``, in stream order
+   * - ``u_sorter.o_events[1]``
+     - ``paired``, ``geometry``, ``multiple`` and ``unpaired``, in the order the prompt windows close,
+       which is stream order
+   * - ``g_link[n].u_ingress.o_lane`` and ``u_merge.o_event``
+     - Drops at the ingress and late singles
+
+A sorter event carries only the module, so the probe pairs it with the oldest single of that module that
+can take it. It follows ``ENERGY`` and ``PILEUP`` through start and the apply markers to know which singles
+qualify, since an unqualified single is decided on port 0 and a qualified one on port 0 (``window_full``)
+or port 1. For a qualified single the decision is the later of its outcome event and the cycle the
+sorter takes the first item whose W passes the single's time plus its ``DELAY`` and ``WINDOW``, which is
+when its delayed window is resolved. That cycle is seen at the sorter input, so the few cycles of the
+delayed close pipeline are not included.
+
+The bound only holds under its premise, so a single is measured only when no link was silent and every
+link's last single or heartbeat taken lay within ``LATENESS`` of local time (as the scenario expects
+it) over the whole time from its arrival to its decision. Other singles are counted as outside the
+premise and not asserted. Sorter stalls do not take a single out, because short stalls are part of
+normal operation. Drops at the ingress and late singles carry no time, so they are matched to the oldest
+single of their link that has not reached the sorter and are counted but not measured. These only occur
+when a link breaks its contract, which also takes it outside the premise. Two limits remain. A
+``window_full`` single is taken to be the first qualified single of its module after the last port 0
+decision, which can swap it with another single of the same module. After a decrease of ``DELAY`` a
+single can wait behind an older one in the delayed check, which lengthens its measured latency.
 
 How the model decides
 ---------------------
@@ -137,8 +243,9 @@ What is checked
 
    * - Item
      - Check
-   * - Refused words
-     - Exact outside the TREADY brackets
+   * - Words taken and refused
+     - Every handshake where TREADY is not decided low, every refused cycle where it is not decided
+       high, and the refused word taken unchanged when TREADY rises
    * - Register responses and reads
      - Exact where the model can decide, including every SLVERR case. ``STATUS`` and ``IRQ_STATUS``
        bits are compared under a mask of the bits whose value is decided at the read. ``TIME_NOW`` and
@@ -169,7 +276,8 @@ What is checked
    * - Records lost (buffer, ring, bus)
      - Zero with ``lossless``, otherwise by conservation as above
    * - Decision latency
-     - At most ``LATENESS`` + ``DELAY`` (ticks, rounded up) + 64 cycles with ``latency``
+     - At most ``LATENESS`` + ``DELAY`` (ticks, rounded up) + 64 cycles for every single measured by
+       the testbench, in every scenario, and for the largest one again in the checker with ``latency``
 
 Test list
 ---------

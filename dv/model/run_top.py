@@ -94,6 +94,9 @@ def simulate(name, build_kind, stim, out, sent):
             return f"simulation passed {RUN_TIMEOUT} s", []
     lines = log.read_text(errors="replace").splitlines()
     print(f"  simulation {time.monotonic() - started:.1f} s, log {log.relative_to(ROOT)}")
+    for line in lines:
+        if line.startswith(("tb: decision latency", "tb: latency of")):
+            print(f"  {line}")
     failed = [line for line in lines if line.startswith(("FAIL", "%Error"))]
     if result.returncode != 0:
         return f"testbench exited {result.returncode}", failed or lines[-5:]
