@@ -107,7 +107,7 @@ a random phase, and merges them in time order (a single goes ahead of a heartbea
 word gets a lateness from the span's range and arrives when local time reaches its own time plus that
 lateness, one word per cycle at most, so a word pushed back by the one before it lags a little more.
 Before the first word whose 40-bit time has wrapped it sends an epoch word. Heartbeats carry dead ticks
-from the first tick of the run on. Arrivals inside a ``quiet`` span are left out, which is how a link
+from ``FRAME_START`` on. Arrivals inside a ``quiet`` span are left out, which is how a link
 goes silent and revives, and a span ends when an arrival would reach its last cycle. A link with no span
 running sends nothing.
 
@@ -177,8 +177,8 @@ link's last single or heartbeat taken lay within ``LATENESS`` of local time (as 
 it) over the whole time from its arrival to its decision. Other singles are counted as outside the
 premise and not asserted. Sorter stalls do not take a single out, because short stalls are part of
 normal operation. Drops at the ingress and late singles carry no time, so they are matched to the oldest
-single of their link that has not reached the sorter and are counted but not measured. These only occur
-when a link breaks its contract, which also takes it outside the premise. Two limits remain. A
+single of their link that has not reached the sorter and are counted but not measured. They only occur
+when some link breaks its contract or falls silent, which takes the single outside the premise anyway. Two limits remain. A
 ``window_full`` single is taken to be the first qualified single of its module after the last port 0
 decision, which can swap it with another single of the same module. After a decrease of ``DELAY`` a
 single can wait behind an older one in the delayed check, which lengthens its measured latency.
@@ -227,7 +227,8 @@ back. The same estimates give the window in which each frame closes and opens, t
 bit and the watermark registers.
 
 In three places the model takes the block's behaviour as given and checks everything that follows from it.
-A word offered within the bracket of a TREADY change is taken or refused as the testbench saw it. The stop
+A word is taken in the cycle the testbench saw its handshake, and since TREADY rises one cycle after the
+start takes effect, the first word taken in a run also bounds when frames 0 and 1 opened. The stop
 time is read from the length of the truncated frame and must lie within the bracket of the stop write, and
 the decay factor of that frame is checked for the length found. A blocked link keeps more singles than its
 64 FIFO entries, because the merge holds a few more, and the specification does not give that number, so

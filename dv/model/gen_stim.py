@@ -404,7 +404,7 @@ class Generator:
     def settle_words(self):
         """Give every word its own cycle on its link, keeping each link in time order.
 
-        Background heartbeats and singles placed by time may move a few cycles off a taken one, to
+        Directed heartbeats and singles placed by time may move a few cycles off a taken one, to
         the nearest cycle that keeps the link's words in order.
         """
         placed = defaultdict(dict)

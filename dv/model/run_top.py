@@ -19,6 +19,7 @@ WORK = ROOT / "build" / "top"
 BUILD_TIMEOUT = 1800
 RUN_TIMEOUT = 600
 SEED = 1
+FRAME_LEN_MIN = 20000
 
 
 def file_list(build):
@@ -46,12 +47,19 @@ def sources(listing, seen=None):
     return seen
 
 
-def build(name, build_kind):
+def build_folder(build_kind, frame_len_min):
+    if frame_len_min == FRAME_LEN_MIN:
+        return WORK / build_kind
+    return WORK / f"{build_kind}_{frame_len_min}"
+
+
+def build(name, build_kind, frame_len_min=None):
     """Build the testbench for one build once, guarded against parallel test runs."""
+    frame_len_min = FRAME_LEN_MIN if frame_len_min is None else frame_len_min
     listing = file_list(build_kind)
     if not listing.exists():
         return f"testbench file list {listing.relative_to(ROOT)} is missing"
-    folder = WORK / build_kind
+    folder = build_folder(build_kind, frame_len_min)
     folder.mkdir(parents=True, exist_ok=True)
     binary = folder / "obj" / "Vtb"
     with open(folder / "build.lock", "w") as lock:
@@ -67,6 +75,8 @@ def build(name, build_kind):
                    "--x-assign", "unique", "--x-initial", "unique", "-j", str(os.cpu_count() or 1),
                    "--top-module", "tb", "-f", str(listing.relative_to(ROOT)),
                    "-Mdir", str((folder / "obj").relative_to(ROOT)), "-o", "Vtb"]
+        if frame_len_min != FRAME_LEN_MIN:
+            command.insert(-4, f"-GFRAME_LEN_MIN={frame_len_min}")
         log = folder / "build.log"
         with open(log, "w") as handle:
             try:
@@ -79,8 +89,8 @@ def build(name, build_kind):
     return None
 
 
-def simulate(name, build_kind, stim, out, sent):
-    binary = WORK / build_kind / "obj" / "Vtb"
+def simulate(name, folder, stim, out, sent, timeout=RUN_TIMEOUT):
+    binary = folder / "obj" / "Vtb"
     log = WORK / f"{name}.log"
     command = [str(binary), f"+verilator+seed+{SEED}", "+verilator+rand+reset+2",
                f"+stim={stim.relative_to(ROOT)}", f"+out={out.relative_to(ROOT)}",
@@ -89,9 +99,9 @@ def simulate(name, build_kind, stim, out, sent):
     with open(log, "w") as handle:
         try:
             result = subprocess.run(command, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT,
-                                    timeout=RUN_TIMEOUT)
+                                    timeout=timeout)
         except subprocess.TimeoutExpired:
-            return f"simulation passed {RUN_TIMEOUT} s", []
+            return f"simulation passed {timeout} s", []
     lines = log.read_text(errors="replace").splitlines()
     print(f"  simulation {time.monotonic() - started:.1f} s, log {log.relative_to(ROOT)}")
     for line in lines:
@@ -130,16 +140,25 @@ def main():
     if build_kind not in cbd_model.BUILDS:
         print(f"FAIL {name} stimulus has no known build")
         return 1
+    frame_len_min = FRAME_LEN_MIN
+    timeout = RUN_TIMEOUT
+    for line in text.splitlines():
+        words = line.split()
+        if len(words) == 2 and words[0] == "frame_len_min":
+            frame_len_min = int(words[1], 0)
+        if len(words) == 3 and words[:2] == ["#@", "timeout"]:
+            timeout = max(timeout, int(words[2], 0))
 
     if not args.no_sim:
-        problem = build(name, build_kind)
+        problem = build(name, build_kind, frame_len_min)
         if problem:
             print(f"FAIL {name} {problem}")
             return 1
         for path in (out_path, sent_path):
             if path.exists():
                 path.unlink()
-        problem, lines = simulate(name, build_kind, stim_path, out_path, sent_path)
+        problem, lines = simulate(name, build_folder(build_kind, frame_len_min), stim_path,
+                                  out_path, sent_path, timeout)
         if problem:
             for line in lines:
                 print(f"  tb: {line}")
