@@ -697,9 +697,9 @@ module tb
     $display("tb: %0d list-mode and %0d frame records, %0d host visits, %0d restarts, %0d bursts",
              u_host.records[0].size(), u_host.records[1].size(), u_host.visits, u_host.restarts,
              u_mem.bursts);
-    $display("tb: decision latency max %0d cycles (module %0d, decided at %0d), bound %0d",
+    $display("tb: decision latency max %0d cycles (module %0d, decided at %0d), %0d %s %0d",
              u_latency.latency_max, u_latency.latency_max_module, u_latency.latency_max_cycle,
-             u_latency.bound_max);
+             u_latency.net_max, "without sorter stalls, bound", u_latency.bound_max);
     $display("tb: latency of %0d singles measured, %0d outside the premise, %0d decided %s",
              u_latency.measured, u_latency.exempt, u_latency.outside_sorter,
              $sformatf("before the sorter, %0d undecided at the end", u_latency.undecided()));
