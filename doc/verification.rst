@@ -141,8 +141,8 @@ module and timestamp, from the cycle its word is taken to the cycle its decision
 test on any single above the bound. Here ``LATENESS`` is the register value when the single reached the
 sorter and ``DELAY`` is the single's own setting rounded up to ticks. The log of every top-level test
 gives the largest latency, the module and cycle it came from, the bound, and how many singles were
-measured. The checker's ``latency`` directive compares the largest latency, sorter stalls included, with
-the bound once more.
+measured. The checker's ``latency`` directive compares the largest measured latency with the bound once
+more.
 
 No port and no point named in the interface specification shows a single's outcome, because outcomes are
 only visible as counts in the frame records. We therefore observe the outcome event ports that feed the
@@ -176,10 +176,10 @@ delayed close pipeline are not included.
 The bound only holds under its premise, so a single is measured only when no link was silent and every
 link's last single or heartbeat taken lay within ``LATENESS`` of local time (as the scenario expects
 it) over the whole time from its arrival to its decision. Other singles are counted as outside the
-premise and not asserted. A cycle in which the sorter does not take the item the merge offers is
-outside the premise as well ("the sorter ready"). The probe takes such cycles during a single's flight
-off its latency before it checks the bound, and the log line gives the largest latency with and without
-them. Drops at the ingress and late singles carry no time, so they are matched to the oldest
+premise and not asserted. A single during whose flight the sorter refused an item the merge offered is
+outside the premise as well ("the sorter ready"). We do not simply take the stall cycles off its latency,
+because the backlog behind a stall takes longer to clear than the stall itself. Such singles are
+reported on their own line of the log, with their largest latency with and without the stall cycles. Drops at the ingress and late singles carry no time, so they are matched to the oldest
 single of their link that has not reached the sorter and are counted but not measured. They only occur
 when some link breaks its contract or falls silent, which takes the single outside the premise anyway. Two limits remain. A
 ``window_full`` single is taken to be the first qualified single of its module after the last port 0

@@ -88,7 +88,9 @@ module cbd_latency_probe
 
   // Results
   longint          latency_max = 0;
-  longint          net_max = 0;
+  longint          stalled_max = 0;
+  longint          stalled_net_max = 0;
+  longint unsigned stalled = 0;
   int              latency_max_module = 0;
   longint          latency_max_cycle = 0;
   longint          bound_max = 0;
@@ -146,13 +148,12 @@ module cbd_latency_probe
     return difference != '0 && !difference[TIME_W-1];
   endfunction
 
-  // A cycle in which the sorter refuses the merge's item is outside the premise, so it is taken
-  // off the single's latency before the bound is checked
+  // A sorter that refuses the merge's item is outside the premise too, and its backlog can take
+  // longer to clear than the stall itself, so such singles are only reported.
   function automatic void finish(cbd_tracked single);
     longint decided;
     longint latency;
     longint net;
-    string  message;
 
     decided = single.outcome_cycle;
     if (!single.delayed_done) return;
@@ -164,23 +165,29 @@ module cbd_latency_probe
       return;
     end
 
+    if (net != latency) begin
+      stalled++;
+      if (latency > stalled_max) stalled_max = latency;
+      if (net > stalled_net_max) stalled_net_max = net;
+      return;
+    end
+
     measured++;
     if (latency > latency_max) begin
       latency_max = latency;
       latency_max_module = single.module_index;
       latency_max_cycle = decided;
     end
-    if (net > net_max) net_max = net;
     if (single.bound > bound_max) bound_max = single.bound;
-    if (net > single.bound) begin
+    if (latency > single.bound) begin
       violations++;
-      message = $sformatf(
-        "single of module %0d taken at %0d decided after %0d cycles",
-        single.module_index,
-        single.arrival,
-        latency
-      );
-      error($sformatf("%s, %0d without sorter stalls, bound %0d", message, net, single.bound));
+      error($sformatf(
+            "single of module %0d taken at %0d decided after %0d cycles, bound %0d",
+            single.module_index,
+            single.arrival,
+            latency,
+            single.bound
+            ));
     end
   endfunction
 

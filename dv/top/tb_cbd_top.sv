@@ -697,12 +697,15 @@ module tb
     $display("tb: %0d list-mode and %0d frame records, %0d host visits, %0d restarts, %0d bursts",
              u_host.records[0].size(), u_host.records[1].size(), u_host.visits, u_host.restarts,
              u_mem.bursts);
-    $display("tb: decision latency max %0d cycles (module %0d, decided at %0d), %0d %s %0d",
+    $display("tb: decision latency max %0d cycles (module %0d, decided at %0d), bound %0d",
              u_latency.latency_max, u_latency.latency_max_module, u_latency.latency_max_cycle,
-             u_latency.net_max, "without sorter stalls, bound", u_latency.bound_max);
+             u_latency.bound_max);
     $display("tb: latency of %0d singles measured, %0d outside the premise, %0d decided %s",
              u_latency.measured, u_latency.exempt, u_latency.outside_sorter,
              $sformatf("before the sorter, %0d undecided at the end", u_latency.undecided()));
+    $display("tb: latency of %0d singles behind a sorter stall up to %0d cycles, %0d %s",
+             u_latency.stalled, u_latency.stalled_max, u_latency.stalled_net_max,
+             "without the stall cycles");
     $display("tb: latency premise broken in %0d cycles with a link silent, %0d with a link %s",
              u_latency.silent_cycles, u_latency.lagging_cycles,
              $sformatf("behind, sorter stalled in %0d cycles", u_latency.stall_cycles));
