@@ -141,8 +141,10 @@ module and timestamp, from the cycle its word is taken to the cycle its decision
 test on any single above the bound. Here ``LATENESS`` is the register value when the single reached the
 sorter and ``DELAY`` is the single's own setting rounded up to ticks. The log of every top-level test
 gives the largest latency, the module and cycle it came from, the bound, and how many singles were
-measured. The checker's ``latency`` directive compares the largest measured latency with the bound once
-more.
+measured. The ``latency_max`` line of the ``.out`` file is the largest latency of every single whose links
+kept the premise, sorter stalls included, and the checker's ``latency`` directive compares it with the
+bound. The scenarios that carry it (``poisson_basic_*`` and ``throughput_ref_*``) therefore also require
+the sorter to keep up.
 
 No port and no point named in the interface specification shows a single's outcome, because outcomes are
 only visible as counts in the frame records. We therefore observe the outcome event ports that feed the
@@ -280,8 +282,9 @@ What is checked
    * - Records lost (buffer, ring, bus)
      - Zero with ``lossless``, otherwise by conservation as above
    * - Decision latency
-     - At most ``LATENESS`` + ``DELAY`` (ticks, rounded up) + 64 cycles for every single measured by
-       the testbench, in every scenario, and for the largest one again in the checker with ``latency``
+     - At most ``LATENESS`` + ``DELAY`` (ticks, rounded up) + 64 cycles for every single the testbench
+       measures under the premise, in every scenario. With ``latency`` the same for every single whose
+       links kept the premise, sorter stalls included
 
 Test list
 ---------
@@ -440,8 +443,17 @@ Results
      - Result
    * - ``dv/model/test_model.py``
      - 14 cases pass
-   * - Every scenario through the generator, the model and the checker with an ideal output
+   * - Every scenario through the generator, the model and the checker with an ideal output, on the
+       stimulus as it was before the testbench drew the traffic
      - No ambiguity in any scenario. The ``cover`` points fail there, as they should, because an ideal
        output has no stalls or losses
-   * - The scenarios on ``cbd_top``
-     - Not run through ``dv/run_tests.py`` yet, because ``rtl/cbd_common.f`` does not list the units
+   * - The scenarios on ``cbd_top`` (``make test``)
+     - All pass except the four listed as known-failing (``apply_delay_decrease``,
+       ``silent_midframe``, ``throughput_ref_all``, ``throughput_ref_all_ready``)
+   * - Decision latency (``make test``), measured singles (no link silent or behind, sorter ready)
+     - 549 to 728 cycles in ``poisson_basic_*``, 469 to 766 in ``throughput_ref_*``, bound 1201
+   * - Decision latency, singles behind a sorter stall
+     - 735 to 770 cycles in ``poisson_basic_*``, 771 to 839 in ``throughput_ref_*``. In
+       ``stress_all_*`` up to 1921 cycles (1387 without the stall cycles), outside the premise
+   * - The AXI4-Stream checker against a copy of the detector that drops a refused word
+     - ``reset_midtraffic`` fails on ``TVALID dropped before the handshake`` on links 3, 4 and 5

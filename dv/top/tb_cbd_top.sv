@@ -610,7 +610,9 @@ module tb
 
     $fdisplay(file, "dma_stall_ticks %0d", u_axi_monitor.stall_ticks);
     foreach (irq_rises[index]) $fdisplay(file, "irq_rise %0d", irq_rises[index]);
-    $fdisplay(file, "latency_max %0d", u_latency.latency_max);
+    // Singles behind a sorter stall count here, so a latency scenario needs the sorter to keep up
+    $fdisplay(file, "latency_max %0d", (u_latency.stalled_max > u_latency.latency_max) ?
+              u_latency.stalled_max : u_latency.latency_max);
     $fdisplay(file, "cycles %0d", cycle);
     $fclose(file);
   endtask
