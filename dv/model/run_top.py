@@ -19,6 +19,7 @@ WORK = ROOT / "build" / "top"
 BUILD_TIMEOUT = 1800
 RUN_TIMEOUT = 600
 SEED = 1
+FRAME_LEN_MIN = 20000
 
 # The test runner sets CBD_COVERAGE_FILE for a coverage run, and the testbench is then built with
 # coverage in its own folder. The mutant runner sets CBD_BUILD_JOBS.
@@ -51,16 +52,18 @@ def sources(listing, seen=None):
     return seen
 
 
-def build_folder(build_kind):
-    return WORK / (f"{build_kind}_coverage" if COVERAGE_FILE else build_kind)
+def build_folder(build_kind, frame_len_min):
+    name = build_kind if frame_len_min == FRAME_LEN_MIN else f"{build_kind}_{frame_len_min}"
+    return WORK / (f"{name}_coverage" if COVERAGE_FILE else name)
 
 
-def build(name, build_kind):
+def build(name, build_kind, frame_len_min=None):
     """Build the testbench for one build once, guarded against parallel test runs."""
+    frame_len_min = FRAME_LEN_MIN if frame_len_min is None else frame_len_min
     listing = file_list(build_kind)
     if not listing.exists():
         return f"testbench file list {listing.relative_to(ROOT)} is missing"
-    folder = build_folder(build_kind)
+    folder = build_folder(build_kind, frame_len_min)
     folder.mkdir(parents=True, exist_ok=True)
     binary = folder / "obj" / "Vtb"
     with open(folder / "build.lock", "w") as lock:
@@ -76,6 +79,8 @@ def build(name, build_kind):
                    "--x-assign", "unique", "--x-initial", "unique", "-j", BUILD_JOBS,
                    "--top-module", "tb", "-f", str(listing.relative_to(ROOT)),
                    "-Mdir", str((folder / "obj").relative_to(ROOT)), "-o", "Vtb"]
+        if frame_len_min != FRAME_LEN_MIN:
+            command.insert(-4, f"-GFRAME_LEN_MIN={frame_len_min}")
         if COVERAGE_FILE:
             command.append("--coverage-line")
         log = folder / "build.log"
@@ -90,22 +95,26 @@ def build(name, build_kind):
     return None
 
 
-def simulate(name, build_kind, stim, out):
-    binary = build_folder(build_kind) / "obj" / "Vtb"
+def simulate(name, folder, stim, out, sent, timeout=RUN_TIMEOUT):
+    binary = folder / "obj" / "Vtb"
     log = WORK / f"{name}.log"
     command = [str(binary), f"+verilator+seed+{SEED}", "+verilator+rand+reset+2",
-               f"+stim={stim.relative_to(ROOT)}", f"+out={out.relative_to(ROOT)}", f"+name={name}"]
+               f"+stim={stim.relative_to(ROOT)}", f"+out={out.relative_to(ROOT)}",
+               f"+sent={sent.relative_to(ROOT)}", f"+name={name}"]
     if COVERAGE_FILE:
         command.append(f"+verilator+coverage+file+{COVERAGE_FILE}")
     started = time.monotonic()
     with open(log, "w") as handle:
         try:
             result = subprocess.run(command, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT,
-                                    timeout=RUN_TIMEOUT)
+                                    timeout=timeout)
         except subprocess.TimeoutExpired:
-            return f"simulation passed {RUN_TIMEOUT} s", []
+            return f"simulation passed {timeout} s", []
     lines = log.read_text(errors="replace").splitlines()
     print(f"  simulation {time.monotonic() - started:.1f} s, log {log.relative_to(ROOT)}")
+    for line in lines:
+        if line.startswith(("tb: decision latency", "tb: latency of")):
+            print(f"  {line}")
     failed = [line for line in lines if line.startswith(("FAIL", "%Error"))]
     if result.returncode != 0:
         return f"testbench exited {result.returncode}", failed or lines[-5:]
@@ -126,6 +135,7 @@ def main():
     WORK.mkdir(parents=True, exist_ok=True)
     stim_path = WORK / f"{name}.stim"
     out_path = WORK / f"{name}.out"
+    sent_path = WORK / f"{name}.sent.stim"
 
     try:
         text = gen_stim.generate(name)
@@ -133,25 +143,46 @@ def main():
         print(f"FAIL {name} {error}")
         return 1
     stim_path.write_text(text)
-    stim = cbd_model.Stimulus(text, name)
+    build_kind = next((line.split()[1] for line in text.splitlines()
+                       if line.startswith("build ")), None)
+    if build_kind not in cbd_model.BUILDS:
+        print(f"FAIL {name} stimulus has no known build")
+        return 1
+    frame_len_min = FRAME_LEN_MIN
+    timeout = RUN_TIMEOUT
+    for line in text.splitlines():
+        words = line.split()
+        if len(words) == 2 and words[0] == "frame_len_min":
+            frame_len_min = int(words[1], 0)
+        if len(words) == 3 and words[:2] == ["#@", "timeout"]:
+            timeout = max(timeout, int(words[2], 0))
 
     if not args.no_sim:
-        problem = build(name, stim.build)
+        problem = build(name, build_kind, frame_len_min)
         if problem:
             print(f"FAIL {name} {problem}")
             return 1
-        if out_path.exists():
-            out_path.unlink()
-        problem, lines = simulate(name, stim.build, stim_path, out_path)
+        for path in (out_path, sent_path):
+            if path.exists():
+                path.unlink()
+        problem, lines = simulate(name, build_folder(build_kind, frame_len_min), stim_path,
+                                  out_path, sent_path, timeout)
         if problem:
             for line in lines:
                 print(f"  tb: {line}")
             print(f"FAIL {name} {problem}")
             return 1
-    if not out_path.exists():
-        print(f"FAIL {name} no {out_path.relative_to(ROOT)}")
-        return 1
+    for path in (out_path, sent_path):
+        if not path.exists():
+            print(f"FAIL {name} no {path.relative_to(ROOT)}")
+            return 1
 
+    # The model reads the words as the block took them, which the testbench wrote
+    try:
+        stim = cbd_model.Stimulus(sent_path.read_text(), name)
+    except ValueError as error:
+        print(f"FAIL {name} {error}")
+        return 1
     checker = check.Checker(stim, check.Observed(out_path.read_text()))
     passed = checker.run()
     for line in checker.info:
