@@ -26,7 +26,7 @@ export TMPDIR := /tmp
 LINT_TARGETS := $(BUILDS:%=lint-%)
 ELAB_TARGETS := $(BUILDS:%=elab-%)
 
-.PHONY: all lint test elab coverage formal model mutants synth clean top-present
+.PHONY: all lint test elab coverage formal model mutants full-frames synth clean top-present
 .PHONY: $(LINT_TARGETS) $(ELAB_TARGETS)
 
 all: lint test elab
@@ -106,6 +106,10 @@ formal:
 model:
 	@command -v $(RUMUR) >/dev/null || { echo "FAIL $(RUMUR) not found (Debian package rumur)"; exit 1; }
 	model/run.sh
+
+# Frames of 1 ms at 8 Mcps on every link of the large build, outside CI
+full-frames:
+	$(PYTHON) dv/model/run_top.py full_frames_large
 
 mutants:
 	$(PYTHON) dv/mutants/run.py $(MUTANT_ARGS)
