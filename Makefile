@@ -26,7 +26,7 @@ export TMPDIR := /tmp
 LINT_TARGETS := $(BUILDS:%=lint-%)
 ELAB_TARGETS := $(BUILDS:%=elab-%)
 
-.PHONY: all lint test elab formal model mutants synth clean top-present
+.PHONY: all lint test elab formal model mutants synth pnr pnr-check gate clean top-present
 .PHONY: $(LINT_TARGETS) $(ELAB_TARGETS)
 
 all: lint test elab
@@ -99,8 +99,10 @@ mutants:
 # Slow-corner timing after synthesis on ASAP7, run by run (name:top:build), outside CI
 SYNTH_RUNS ?= ingress:cbd_link_ingress:large merge:cbd_merge:large sorter:cbd_sorter:large \
   acct:cbd_acct:large frame_stats:cbd_frame_stats:large decay:cbd_decay:large dma:cbd_dma:large \
-  ctrl:cbd_ctrl:large top_small:cbd_top:small
+  ctrl:cbd_ctrl:large top_small:cbd_top:small top_large:cbd_top:large
 SYNTH_JOBS ?= 4
+SYNTH_MEMORY_GB ?=
+export SYNTH_MEMORY_GB
 
 synth:
 	@test -n "$${FLOW_HOME:-}" || { echo "FAIL FLOW_HOME is not set"; exit 1; }
@@ -115,6 +117,39 @@ synth:
 	done; \
 	exit $$status
 
+# Layout unit by unit, one at a time, outside CI. Units past about 40,000 cells go at the reduced
+# size, because a whole layout of them does not fit the machine.
+PNR_RUNS ?= ingress:cbd_link_ingress:large decay:cbd_decay:large ctrl:cbd_ctrl:large \
+  dma:cbd_dma:large merge:cbd_merge:reduced acct:cbd_acct:reduced \
+  frame_stats:cbd_frame_stats:reduced sorter:cbd_sorter:reduced
+PNR_DIR ?= $(BUILD_DIR)/pnr
+PNR_CORES ?= 4
+export PNR_CORES
+
+pnr:
+	@test -n "$${FLOW_HOME:-}" || { echo "FAIL FLOW_HOME is not set"; exit 1; }
+	@mkdir -p $(PNR_DIR)
+	@status=0; \
+	for run in $(PNR_RUNS); do \
+	  IFS=: read -r name top build <<< "$$run"; \
+	  syn/run_pnr.sh $(PNR_DIR) $$name $$top $$build || status=1; \
+	done; \
+	exit $$status
+
+# Reads the reports of finished layouts again
+pnr-check:
+	@status=0; \
+	for run in $(PNR_RUNS); do \
+	  syn/check_pnr.py $(PNR_DIR)/$${run%%:*} $${run%%:*} || status=1; \
+	done; \
+	exit $$status
+
+# One top-level scenario on the synthesized small build in Icarus, outside CI
+GATE_ARGS ?=
+
+gate:
+	$(PYTHON) dv/gate/run_gate.py $(GATE_ARGS)
+
 clean:
 	rm -rf $(BUILD_DIR)/test $(BUILD_DIR)/elab $(BUILD_DIR)/formal $(BUILD_DIR)/model \
-	  $(BUILD_DIR)/mutants $(BUILD_DIR)/synth
+	  $(BUILD_DIR)/mutants $(BUILD_DIR)/synth $(BUILD_DIR)/pnr $(BUILD_DIR)/gate

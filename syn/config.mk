@@ -15,7 +15,7 @@ else ifeq ($(CBD_BUILD),reduced)
 else ifeq ($(CBD_BUILD),large)
   CBD_SIZES = NUM_LINKS 32 WINDOW_DEPTH 32 DELAY_DEPTH 128
 else
-  $(error CBD_BUILD must be small or large, not '$(CBD_BUILD)')
+  $(error CBD_BUILD must be small, reduced or large, not '$(CBD_BUILD)')
 endif
 
 # A top without one of these parameters ignores it
@@ -55,6 +55,9 @@ export CORNER = WC
 export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# The flow reports slack over both corners together, so we add one line per corner.
+export POST_FINAL_REPORT_TCL = $(CBD_ROOT)/syn/corner_report.tcl
 
 # Floorplan and placement
 export CORE_UTILIZATION ?= 40

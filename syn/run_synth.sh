@@ -20,6 +20,11 @@ fail() {
   exit 1
 }
 
+# Memory cap in GB, per process
+if [[ -n ${SYNTH_MEMORY_GB:-} ]]; then
+  ulimit -v $((SYNTH_MEMORY_GB * 1024 * 1024))
+fi
+
 # Each run starts clean, so an old netlist never stands in for a failed one.
 rm -rf "$work"
 mkdir -p "$work"

@@ -1,0 +1,24 @@
+# Worst setup and hold slack per corner, after extraction
+
+# The flow sources this at the end of its final report. Run alone, it loads the final layout.
+if { [ord::get_db_block] == "NULL" } {
+  source $::env(SCRIPTS_DIR)/load.tcl
+  load_design 6_final.odb 6_final.sdc
+  set_propagated_clock [all_clocks]
+  read_spef $::env(RESULTS_DIR)/6_final.spef
+}
+
+set report [open $::env(REPORTS_DIR)/6_corners.rpt w]
+foreach name $::env(CORNERS) {
+  foreach {check delay} {setup max hold min} {
+    set path_ends [find_timing_paths -corner $name -path_delay $delay -group_path_count 1]
+    if { [llength $path_ends] == 0 } {
+      error "no constrained $check path at corner $name"
+    }
+    set path_end [lindex $path_ends 0]
+    puts $report [format "corner %s %s_slack_ps %.1f from %s to %s" $name $check \
+      [get_property $path_end slack] [get_full_name [get_property $path_end startpoint]] \
+      [get_full_name [get_property $path_end endpoint]]]
+  }
+}
+close $report
