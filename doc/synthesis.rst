@@ -3,9 +3,11 @@ Synthesis and timing
 
 We synthesize the block with the stock OpenROAD flow scripts on ASAP7 and time the netlist at the
 slow corner before placement. The small build goes through whole, at about 380,000 cells. The
-large build goes through unit by unit, each unit alone with the large build's parameters, which keeps
-every run short. Every run uses the same config (``syn/config.mk``) and constraints
-(``syn/constraint.sdc``).
+large build as a whole comes to roughly 850,000 cells and has not finished on our shared machine,
+so it is covered unit by unit, each unit alone with the large build's parameters. Every run uses
+the same config (``syn/config.mk``) and constraints (``syn/constraint.sdc``). The same config drives
+the layouts of ``make pnr`` and the netlist of the small build is simulated by ``make gate``, both
+described further down.
 
 A run has two steps. The flow's ``synth`` target runs Yosys with the slang front end and maps the
 netlist onto the slow-corner cells. ``syn/synth_timing.tcl`` then loads the netlist into OpenROAD
@@ -17,12 +19,18 @@ Running it
 
 ``make synth`` needs ``FLOW_HOME`` pointing at the flow scripts. It starts the runs of
 ``SYNTH_RUNS`` (each ``name:top:build``), ``SYNTH_JOBS`` at a time, and prints one line per run.
+``SYNTH_MEMORY_GB`` caps the virtual memory of every process of a run, so a run that outgrows the
+machine stops on its own instead of starving the others.
 
 .. code-block:: sh
 
    make synth                                   # every run, four at a time
    make synth SYNTH_JOBS=6
    make synth SYNTH_RUNS=sorter:cbd_sorter:large
+   make synth SYNTH_RUNS=top_large:cbd_top:large SYNTH_JOBS=1 SYNTH_MEMORY_GB=13
+
+The last line is the whole large build, which we start alone and in the background. Yosys alone
+took 5.4 GB and 56 minutes for the small build, and the large build is more than twice its size.
 
 Each run starts from an empty folder ``build/synth/<name>/``. Its reports are in
 ``reports/asap7/<name>/base/`` below that folder.
@@ -119,7 +127,9 @@ Results
 
 Every figure below was measured by ``make synth`` at the slow corner (SS, 0.63 V, 100 C) before
 placement, on the RTL of this revision. Every run meets timing. Slack is given
-overall and for paths between registers and macros only.
+overall and for paths between registers and macros only. The runs of ingress, decay, ctrl, dma and
+top_small were repeated on the final RTL and gave the same figures to the last digit. Merge, sorter,
+acct and frame_stats were not repeated, and their rows come from the earlier run on the same RTL.
 
 .. list-table::
    :header-rows: 1
@@ -244,7 +254,10 @@ The worst paths run between these points. Flop names are given without the suffi
      - the same
 
 The runs took 2 to 18 minutes each, six at a time on a shared machine with 8 cores. The sorter and
-the small build take longest.
+the small build take longest. Alone on a loaded machine the small build took 62 minutes, 56 of
+them in Yosys, with a peak of 5.4 GB in abc.
+
+TOP_LARGE_RESULT
 
 Reading the figures
 -------------------
@@ -254,6 +267,118 @@ mostly driven by registers of the neighbouring unit, so such a path gains most o
 (for example ``i_stats`` of frame statistics comes from registers in the sorter). The
 register-to-register slack is the figure that layout has to keep. The fakeram and fakeregfile
 libraries have one corner only, so macro timing is the same at both corners.
+
+Layout
+------
+
+We lay out unit by unit through the whole stock flow: floorplan, placement, clock tree, global and
+detailed routing, and the final report with extraction. A unit of more than about 40,000 cells
+goes at the ``reduced`` size of ``syn/config.mk`` (4 links, a 4-entry window and a 16-entry delay
+line), because a layout of 60,000 cells on ASAP7 takes 18 GB and merge alone has 229,000 cells at
+the large size. Neither build is laid out whole.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 40 35
+
+   * - Run
+     - Top
+     - Build
+   * - ingress
+     - ``cbd_link_ingress``
+     - large
+   * - decay
+     - ``cbd_decay``
+     - large
+   * - ctrl
+     - ``cbd_ctrl``
+     - large
+   * - dma
+     - ``cbd_dma``
+     - large
+   * - merge
+     - ``cbd_merge``
+     - reduced
+   * - acct
+     - ``cbd_acct``
+     - reduced
+   * - frame_stats
+     - ``cbd_frame_stats``
+     - reduced
+   * - sorter
+     - ``cbd_sorter``
+     - reduced
+
+``make pnr`` runs the list of ``PNR_RUNS`` one at a time with ``PNR_CORES`` threads (4 by default),
+each from an empty folder ``build/pnr/<name>/`` with the flow's output in ``flow.log``. Only one
+layout may run on the machine at a time, because of its memory. After each run
+``syn/check_pnr.py`` reads the reports and prints one line. It fails the run when
+
+- the flow stopped before its final report, and then it prints the slack of the last stage that
+  timed the design,
+- the detailed router reports unrouted nets or any DRC violation (``5_2_route.json`` or
+  ``5_route_drc.rpt``),
+- ``6_corners.rpt`` is missing, holds a line it cannot read, or lacks setup or hold slack at WC or
+  BC,
+- any of these slacks is negative.
+
+``make pnr-check`` reads the reports of finished runs again without running the flow, and
+``PNR_DIR`` points it at another folder of runs.
+
+The flow times both corners in one analysis and its reports give only the worse of the two. To get
+each corner on its own, ``syn/config.mk`` hooks ``syn/corner_report.tcl`` onto the end of the final
+report, where it writes the worst setup and hold path of each corner after extraction to
+``6_corners.rpt``. Run alone through the flow's ``run`` target, the script loads the final layout
+itself, which is how a layout made without the hook gets its report.
+
+.. code-block:: sh
+
+   make pnr                                      # every unit, one after the other
+   make pnr PNR_RUNS=decay:cbd_decay:large
+   make -C $FLOW_HOME DESIGN_CONFIG=$PWD/syn/config.mk WORK_HOME=$PWD/build/pnr/decay \
+     DESIGN_NAME=cbd_decay DESIGN_NICKNAME=decay CBD_BUILD=large \
+     run RUN_SCRIPT=$PWD/syn/corner_report.tcl RUN_LOG_NAME_STEM=6_corners
+
+Corner libraries
+~~~~~~~~~~~~~~~~
+
+The BC corner reads the FF libraries of the standard cells and has timing arcs for every cell that
+WC has. Its SIMPLE library is a newer release than the SS one and adds an unconditional arc from
+each input of XOR2 and XNOR2 (``xp5``, ``x1``, ``x2``) and from each input of ``HAxp5`` to ``SN``.
+OpenSTA drops those extra arcs with warning STA-1111. The conditional arcs of the same cells remain
+at both corners, so these cells are still timed at BC.
+
+The fakeram7 and fakeregfile macros have a single library, at 0.7 V and 25 C, and it is loaded at
+both corners. Macro clock-to-output, setup and hold times are therefore the same at WC and BC, and
+neither corner checks the macros at its own voltage and temperature. A path into or out of a macro
+is timed correctly only on its standard-cell part.
+
+LAYOUT_RESULTS
+
+Gate-level simulation
+---------------------
+
+``make gate`` runs one top-level scenario on the netlist of the small build that ``make synth``
+leaves in ``build/synth/top_small/results/asap7/top_small/base/1_2_yosys.v``. It simulates in
+Icarus with the ASAP7 RVT cell models of the platform and the macro models of
+``dv/common/asap7_macro_models.sv``. ``dv/gate/run_gate.py`` generates the stimulus as the
+top-level tests do, builds and runs ``dv/gate/tb_cbd_gate.sv``, and compares its output with the
+reference model through the same checker. It needs ``FLOW_HOME`` for the cell models.
+
+Every flop of the netlist starts at X, and the testbench holds reset for 16 cycles. From the first
+edge out of reset it fails on any unknown control output (``o_link_tready``, the AXI4-Lite ready
+and valid outputs, ``o_axi_awvalid``, ``o_axi_wvalid``, ``o_axi_bready`` and ``o_irq``), on an
+unknown response, and on unknown read data while ``o_axil_rvalid`` is asserted.
+
+The gate testbench is a small one of its own. Icarus cannot read the RTL testbench (classes,
+unpacked structs, concurrent assertions), and the netlist is flat, so the probes on the merge, the
+sorter and the ingress ports are gone. It drives register accesses only. A stimulus with link
+words, sync pulses or resets fails at load, and so does a scenario that sets either ring, because
+there is no host memory behind the AXI4 port. The netlist keeps the default ``FRAME_LEN_MIN`` of
+``cbd_top`` (450,000 ticks), so the runner hands that value to the model in place of the 20,000
+ticks of the RTL testbench.
+
+GATE_RESULTS
 
 Not run
 -------
