@@ -378,7 +378,31 @@ there is no host memory behind the AXI4 port. The netlist keeps the default ``FR
 ``cbd_top`` (450,000 ticks), so the runner hands that value to the model in place of the 20,000
 ticks of the RTL testbench.
 
-GATE_RESULTS
+The scenario is ``regs_strobe`` unless another is named (``make gate GATE_ARGS=<name>``). It
+writes six registers with strobes other than all ones, which must all be refused with SLVERR, and
+then reads five registers, over 3,000 cycles. The result
+below was measured by ``make gate`` on the netlist of the small build from ``make synth`` (380,022
+cells and 12 macros).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Figure
+     - Result
+   * - ``regs_strobe`` against the reference model
+     - passes, 10 register reads checked
+   * - Control outputs from the first edge out of reset
+     - every one known in every cycle
+   * - Cycles simulated
+     - 3,012
+   * - Icarus build
+     - 167 s, 4.0 GB
+   * - Simulation
+     - 1,374 s on a loaded machine, about 2 cycles per second
+
+At that speed a scenario with link traffic (56,000 cycles or more) would take about seven hours, so
+the gate test is kept out of CI and out of ``dv/tests.txt``.
 
 Not run
 -------
