@@ -353,7 +353,51 @@ both corners. Macro clock-to-output, setup and hold times are therefore the same
 neither corner checks the macros at its own voltage and temperature. A path into or out of a macro
 is timed correctly only on its standard-cell part.
 
-LAYOUT_RESULTS
+Layout results
+~~~~~~~~~~~~~~
+
+The layouts below ran the flow of ``make pnr`` with the same config, SDC and unit list, one unit
+at a time, before ``HOLD_SLACK_MARGIN`` was set. Their ``6_corners.rpt`` came from
+``syn/corner_report.tcl`` run alone on the final layout, and ``make pnr-check`` read them. Slack is
+after extraction, in ps. Cells are standard cells without fill.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 11 9 9 7 10 8 7 10 9 10 10
+
+   * - Run
+     - Build
+     - Cells
+     - Macros
+     - Area (um^2)
+     - Utilization
+     - DRC
+     - WC setup
+     - WC hold
+     - BC setup
+     - BC hold
+   * - ingress
+     - large
+     - 7,113
+     - 1
+     - 1,200
+     - 45%
+     - 0
+     - 733.1
+     - 17.3
+     - 814.2
+     - -7.7
+DECAY_ROW
+Ingress is routed with every net and no DRC violation and meets setup at both corners, but misses
+hold at BC by up to 7.7 ps on 10 endpoints (-71 ps in total). Every one of them is an address pin
+of the FIFO macro (``u_fifo_ram.g_macro.g_tile[0].g_64x64.u_macro``, ``waddr_in`` and ``raddr_in``)
+driven straight from ``wr_ptr_r`` or ``rd_ptr_r``, against a library hold time of 50 ps. Hold was
+repaired to 0.1 ps after global routing, and detailed routing then took the last few picoseconds,
+which is what the 20 ps margin in ``syn/config.mk`` is for. The worst setup path at both corners runs from ``i_rst_n`` to
+``o_tready``, through the input and output budgets. The layout took 74 minutes, 62 of them in
+detailed routing, on a machine loaded with other jobs.
+
+LAYOUT_TAIL
 
 Gate-level simulation
 ---------------------
@@ -407,8 +451,9 @@ the gate test is kept out of CI and out of ``dv/tests.txt``.
 Not run
 -------
 
-- Placement, clock tree and routing (``make pnr``), and with them hold timing, the fast corner and
-  wire delay.
-- The large build as a whole. It is covered unit by unit only, so paths between units of the large
-  build are timed only in the small build.
-- Simulation of the synthesized netlist.
+- ``make pnr`` as a whole. Layouts of the other units were still waiting for their turn on the
+  machine, and ``HOLD_SLACK_MARGIN`` has not yet been through a layout.
+- The large build as a whole to a netlist. It is covered unit by unit only, so paths between units
+  of the large build are timed only in the small build.
+- Layout of any unit at the large size past dma, and of either build whole.
+- Gate-level simulation with link traffic, DMA bursts or a reset in the middle of a run.

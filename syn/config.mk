@@ -65,7 +65,7 @@ export PLACE_DENSITY ?= 0.60
 export MACRO_PLACE_HALO = 2 2
 
 # Hold repair aims 20 ps past zero. With no margin, routing left ingress 7.7 ps short of hold at
-# BC on the write address pins of its FIFO macro.
+# BC on the address pins of its FIFO macro.
 export HOLD_SLACK_MARGIN ?= 20
 
 export NUM_CORES ?= $(shell nproc)
