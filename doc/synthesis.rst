@@ -3,8 +3,8 @@ Synthesis and timing
 
 We synthesize the block with the stock OpenROAD flow scripts on ASAP7 and time the netlist at the
 slow corner before placement. The small build goes through whole, at about 380,000 cells. The
-large build as a whole comes to roughly 850,000 cells and has not finished on our shared machine,
-so it is covered unit by unit, each unit alone with the large build's parameters. Every run uses
+large build as a whole comes to about a million cells by the sum of its units and has not finished
+on our shared machine, so it is covered unit by unit, each unit alone with the large build's parameters. Every run uses
 the same config (``syn/config.mk``) and constraints (``syn/constraint.sdc``). The same config drives
 the layouts of ``make pnr`` and the netlist of the small build is simulated by ``make gate``, both
 described further down.
@@ -27,10 +27,11 @@ machine stops on its own instead of starving the others.
    make synth                                   # every run, four at a time
    make synth SYNTH_JOBS=6
    make synth SYNTH_RUNS=sorter:cbd_sorter:large
-   make synth SYNTH_RUNS=top_large:cbd_top:large SYNTH_JOBS=1 SYNTH_MEMORY_GB=13
+   make synth SYNTH_RUNS=top_large:cbd_top:large SYNTH_JOBS=1 SYNTH_MEMORY_GB=14
 
-The last line is the whole large build, which we start alone and in the background. Yosys alone
-took 5.4 GB and 56 minutes for the small build, and the large build is more than twice its size.
+The last line is the whole large build, which we start alone and in the background. The small
+build spent 56 minutes in Yosys and peaked at 5.4 GB in abc, and the large build is more than twice
+its size.
 
 Each run starts from an empty folder ``build/synth/<name>/``. Its reports are in
 ``reports/asap7/<name>/base/`` below that folder.
@@ -80,6 +81,10 @@ Flow settings
      - empty
    * - ``MACRO_PLACE_HALO``, ``GDS_ALLOW_EMPTY``
      - ``2 2``, ``fake.*``
+   * - ``HOLD_SLACK_MARGIN``
+     - 20 ps, for layout (see Layout results)
+   * - ``POST_FINAL_REPORT_TCL``
+     - ``syn/corner_report.tcl``, for layout
 
 We map with the area script of abc. On frame statistics the speed script took 29 minutes of CPU
 time against 6.5 for the area script, and every run meets timing with the area script.
@@ -128,7 +133,7 @@ Results
 Every figure below was measured by ``make synth`` at the slow corner (SS, 0.63 V, 100 C) before
 placement, on the RTL of this revision. Every run meets timing. Slack is given
 overall and for paths between registers and macros only. The runs of ingress, decay, ctrl, dma and
-top_small were repeated on the final RTL and gave the same figures to the last digit. Merge, sorter,
+top_small were repeated on this RTL and gave the same figures to the last digit. Merge, sorter,
 acct and frame_stats were not repeated, and their rows come from the earlier run on the same RTL.
 
 .. list-table::
@@ -257,7 +262,11 @@ The runs took 2 to 18 minutes each, six at a time on a shared machine with 8 cor
 the small build take longest. Alone on a loaded machine the small build took 62 minutes, 56 of
 them in Yosys, with a peak of 5.4 GB in abc.
 
-TOP_LARGE_RESULT
+The whole large build (``top_large``) has not finished. Run alone with ``SYNTH_MEMORY_GB=14``,
+Yosys got through generic synthesis and flop mapping in 21 minutes at 4.0 GB and then started abc
+on the whole netlist, which is the last large step. In 16 minutes abc grew to 11.3 GB and the
+machine, with a layout running, had 2 GB left, so we stopped the run there. Its netlist, area and
+timing are therefore not known.
 
 Reading the figures
 -------------------
@@ -356,10 +365,10 @@ is timed correctly only on its standard-cell part.
 Layout results
 ~~~~~~~~~~~~~~
 
-The layouts below ran the flow of ``make pnr`` with the same config, SDC and unit list, one unit
-at a time, before ``HOLD_SLACK_MARGIN`` was set. Their ``6_corners.rpt`` came from
-``syn/corner_report.tcl`` run alone on the final layout, and ``make pnr-check`` read them. Slack is
-after extraction, in ps. Cells are standard cells without fill.
+The ingress layout below ran the flow of ``make pnr`` with the same config, SDC and unit list,
+before ``HOLD_SLACK_MARGIN`` was set. Its ``6_corners.rpt`` came from ``syn/corner_report.tcl`` run
+alone on the final layout, and ``make pnr-check`` read it. Slack is after extraction, in ps. Cells
+are standard cells without fill.
 
 .. list-table::
    :header-rows: 1
@@ -387,7 +396,7 @@ after extraction, in ps. Cells are standard cells without fill.
      - 17.3
      - 814.2
      - -7.7
-DECAY_ROW
+
 Ingress is routed with every net and no DRC violation and meets setup at both corners, but misses
 hold at BC by up to 7.7 ps on 10 endpoints (-71 ps in total). Every one of them is an address pin
 of the FIFO macro (``u_fifo_ram.g_macro.g_tile[0].g_64x64.u_macro``, ``waddr_in`` and ``raddr_in``)
@@ -397,7 +406,10 @@ which is what the 20 ps margin in ``syn/config.mk`` is for. The worst setup path
 ``o_tready``, through the input and output budgets. The layout took 74 minutes, 62 of them in
 detailed routing, on a machine loaded with other jobs.
 
-LAYOUT_TAIL
+Decay (large) had not finished detailed routing when these results were taken, so it counts as
+failed. It got the 20 ps margin from global routing on, and after global routing its worst slack
+over both corners was 491.7 ps for setup and 20.0 ps for hold, with 21,156 instances. Ctrl, dma and
+the four units at the reduced size have not been laid out.
 
 Gate-level simulation
 ---------------------
