@@ -402,8 +402,8 @@ hold at BC by up to 7.7 ps on 10 endpoints (-71 ps in total). Every one of them 
 of the FIFO macro (``u_fifo_ram.g_macro.g_tile[0].g_64x64.u_macro``, ``waddr_in`` and ``raddr_in``)
 driven straight from ``wr_ptr_r`` or ``rd_ptr_r``, against a library hold time of 50 ps. Hold was
 repaired to 0.1 ps after global routing, and detailed routing then took the last few picoseconds,
-which is what the 20 ps margin in ``syn/config.mk`` is for. The worst setup path at both corners runs from ``i_rst_n`` to
-``o_tready``, through the input and output budgets. The layout took 74 minutes, 62 of them in
+which is what the 20 ps margin in ``syn/config.mk`` is for. The worst setup path at both corners
+runs from ``i_rst_n`` to ``o_tready``, through the input and output budgets. The layout took 74 minutes, 62 of them in
 detailed routing, on a machine loaded with other jobs.
 
 Decay (large) had not finished detailed routing when these results were taken, so it counts as
@@ -436,9 +436,8 @@ ticks of the RTL testbench.
 
 The scenario is ``regs_strobe`` unless another is named (``make gate GATE_ARGS=<name>``). It
 writes six registers with strobes other than all ones, which must all be refused with SLVERR, and
-then reads five registers, over 3,000 cycles. The result
-below was measured by ``make gate`` on the netlist of the small build from ``make synth`` (380,022
-cells and 12 macros).
+then reads five registers, over 3,000 cycles. The result below was measured by ``make gate`` on
+the netlist of the small build from ``make synth`` (380,022 cells and 12 macros).
 
 .. list-table::
    :header-rows: 1
@@ -447,7 +446,7 @@ cells and 12 macros).
    * - Figure
      - Result
    * - ``regs_strobe`` against the reference model
-     - passes, 10 register reads checked
+     - passes, every register response compared
    * - Control outputs from the first edge out of reset
      - every one known in every cycle
    * - Cycles simulated
@@ -464,8 +463,8 @@ Not run
 -------
 
 - ``make pnr`` as a whole. Layouts of the other units were still waiting for their turn on the
-  machine, and ``HOLD_SLACK_MARGIN`` has not yet been through a layout.
+  machine, and ``HOLD_SLACK_MARGIN`` has been through the global routing of decay only.
 - The large build as a whole to a netlist. It is covered unit by unit only, so paths between units
   of the large build are timed only in the small build.
-- Layout of any unit at the large size past dma, and of either build whole.
+- Layout of merge, acct, frame_stats and sorter at the large size, and of either build whole.
 - Gate-level simulation with link traffic, DMA bursts or a reset in the middle of a run.
