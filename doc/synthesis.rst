@@ -446,7 +446,7 @@ the netlist of the small build from ``make synth`` (380,022 cells and 12 macros)
    * - Figure
      - Result
    * - ``regs_strobe`` against the reference model
-     - passes, every register response compared
+     - passes, every response and read value compared
    * - Control outputs from the first edge out of reset
      - every one known in every cycle
    * - Cycles simulated
