@@ -133,8 +133,8 @@ Results
 Every figure below was measured by ``make synth`` at the slow corner (SS, 0.63 V, 100 C) before
 placement, on the RTL of this revision. Every run meets timing. Slack is given
 overall and for paths between registers and macros only. The runs of ingress, decay, ctrl, dma,
-frame_stats and top_small were repeated on this RTL and gave the same figures to the last digit.
-Merge, sorter and acct were not repeated, and their rows come from the earlier run on the same RTL.
+frame_stats, sorter and top_small were repeated on this RTL and gave the same figures to the last
+digit. Merge and acct were not repeated, and their rows come from the earlier run on the same RTL.
 
 .. list-table::
    :header-rows: 1
