@@ -267,12 +267,15 @@ than the usual 600 s.
    * - ``dma_stall <first> <last>``
      - A run of cycles in which ``o_axi_awvalid`` or ``o_axi_wvalid`` is high with its ready low
    * - ``axil_accept <issue> <address> <data>``
-     - The cycles of the address and data handshakes of the register access issued in ``issue``
+     - The cycles of the address handshake and of the W or R handshake of the register access issued
+       in ``issue``
    * - ``reset_outstanding <cycle> <bursts>``
-     - AXI4 bursts whose address was taken and whose response had not returned when a reset began
+     - AXI4 bursts whose address was taken and whose response had not returned when a reset began,
+       one line for every reset after the first
 
-The checker uses each line only when the testbench writes it. Without ``dma_stall`` lines the DMA stall
-ticks are bounded by the bus monitor's total, and without the other two the directives fail.
+The ``dma_stall`` lines must cover exactly the cycles of the bus monitor's ``dma_stall_ticks`` total, and a
+run with no stall has none. Without an ``axil_accept`` or ``reset_outstanding`` line the directive that
+needs it fails.
 
 In three places the model takes the block's behaviour as given and checks everything that follows from it.
 A word is taken in the cycle the testbench saw its handshake, and since TREADY rises one cycle after the
@@ -320,8 +323,7 @@ What is checked
    * - Sorter stall ticks
      - Not above the frame length only, because no port shows when the sorter refuses an item
    * - DMA stall ticks
-     - Exact per frame from the ``dma_stall`` lines. Without them, the frames' total must not exceed
-       the bus monitor's count, and both are zero with a memory that never stalls
+     - Exact per frame from the ``dma_stall`` lines, and zero with a memory that never stalls
    * - Singles of a run
      - With ``run_total``, items 0 to 10 over the run's frames equal the singles its ports took
    * - Ports around reset

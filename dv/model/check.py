@@ -381,7 +381,7 @@ class Checker:
             self.failures.append(f"{what}: record {value:032x} out of place")
             return
         bounds = frame.globals.get(item)
-        if item == 1 and self.observed.dma_spans:
+        if item == 1 and self.observed.dma_stall is not None:
             # Stall cycles as the bus monitor saw them, filed by the local time of each cycle
             spans = [(first, last + 1) for first, last in self.observed.dma_spans]
             result = self.model.result_of(frame)
@@ -445,11 +445,12 @@ class Checker:
             self.failures.append(f"{formed} pairs in complete frames, {written} records found and "
                                  f"{lost} counted lost")
         monitor = self.observed.dma_stall
-        if monitor is not None and not self.observed.dma_spans and monitor:
-            self.info.append("no dma_stall lines, so DMA stall ticks are bounded by the monitor's "
-                             "total only")
+        spanned = sum(last + 1 - first for first, last in self.observed.dma_spans)
         if monitor is None:
             self.failures.append("no dma_stall_ticks line")
+        elif spanned != monitor:
+            self.failures.append(f"dma_stall lines cover {spanned} cycles, the bus monitor counts "
+                                 f"{monitor}")
         elif stall > monitor:
             self.failures.append(f"frames count {stall} DMA stall ticks, the bus monitor {monitor}")
         elif self.stim.mem_stall == 0 and monitor:

@@ -35,8 +35,15 @@ module cbd_axi_monitor
 
   int unsigned     errors = 0;
 
-  // DMA stall ticks, over the whole run
+  // DMA stall ticks, over the whole run and as spans of cycles
   longint unsigned stall_ticks = 0;
+  longint          stall_first[$];
+  longint          stall_last[$];
+
+  // Bursts outstanding when each reset began
+  longint          reset_cycle[$];
+  longint unsigned reset_bursts[$];
+  logic            rst_n_previous = 1'b0;
 
   // Burst bookkeeping since the last reset
   longint unsigned addresses = 0;
@@ -62,7 +69,22 @@ module cbd_axi_monitor
   always @(posedge i_clk) begin
     if (i_rst_n && ((i_awvalid && !i_awready) || (i_wvalid && !i_wready))) begin
       stall_ticks <= stall_ticks + 1;
+      if (stall_last.size() != 0 && stall_last[stall_last.size()-1] == i_cycle - 1) begin
+        stall_last[stall_last.size()-1] = i_cycle;
+      end else begin
+        stall_first.push_back(i_cycle);
+        stall_last.push_back(i_cycle);
+      end
     end
+  end
+
+  // The counts below still hold their values in the first reset cycle
+  always @(posedge i_clk) begin
+    if (!i_rst_n && rst_n_previous) begin
+      reset_cycle.push_back(i_cycle);
+      reset_bursts.push_back(outstanding);
+    end
+    rst_n_previous <= i_rst_n;
   end
 
   // AWLEN against the beats up to WLAST. W may run ahead of AW, so both sides queue.

@@ -150,6 +150,8 @@ module tb
     logic [15:0] addr;
     logic [31:0] data;
     logic [1:0]  resp;
+    longint      address_cycle;
+    longint      data_cycle;
   } reg_result_t;
 
   cbd_stimulus stimulus;
@@ -489,6 +491,19 @@ module tb
     end
   end
 
+  // Register handshake cycles. An access returns at its B or R handshake, which comes after
+  // the handshakes kept here, so they are settled by then. The R handshake is taken from the
+  // return cycle instead, because this block may not have run yet in that cycle.
+  longint axil_address_cycle = -1;
+  longint axil_data_cycle = -1;
+
+  always @(posedge clk) begin
+    if ((axil_awvalid && axil_awready) || (axil_arvalid && axil_arready)) begin
+      axil_address_cycle = cycle;
+    end
+    if (axil_wvalid && axil_wready) axil_data_cycle = cycle;
+  end
+
   // Register accesses from the stimulus. We take the master a few cycles early so that a host
   // access cannot delay the stimulus. An access due in reset waits for its end, and one cut by
   // reset is not reported, because it got no response.
@@ -506,13 +521,16 @@ module tb
       while (cycle + 1 < access.cycle || in_reset(cycle + 1)) @(posedge clk);
 
       result = '{cycle: cycle + 1, write: access.write, addr: access.addr, data: '0,
-                 resp: RESP_OKAY};
+                 resp: RESP_OKAY, address_cycle: -1, data_cycle: -1};
       if (access.write) begin
         result.data = access.data;
         u_axil.write(access.addr, access.data, access.strb, result.resp, aborted);
+        result.data_cycle = axil_data_cycle;
       end else begin
         u_axil.read(access.addr, result.data, result.resp, aborted);
+        result.data_cycle = cycle;
       end
+      result.address_cycle = axil_address_cycle;
       u_axil.hand_back();
 
       if (aborted) begin
@@ -603,12 +621,22 @@ module tb
                   reg_results[index].addr, reg_results[index].data,
                   response_name(reg_results[index].resp));
       end
+      $fdisplay(file, "axil_accept %0d %0d %0d", reg_results[index].cycle,
+                reg_results[index].address_cycle, reg_results[index].data_cycle);
     end
 
     foreach (u_host.records[0][index]) $fdisplay(file, "lm 0x%032h", u_host.records[0][index]);
     foreach (u_host.records[1][index]) $fdisplay(file, "fr 0x%032h", u_host.records[1][index]);
 
     $fdisplay(file, "dma_stall_ticks %0d", u_axi_monitor.stall_ticks);
+    foreach (u_axi_monitor.stall_first[index]) begin
+      $fdisplay(file, "dma_stall %0d %0d", u_axi_monitor.stall_first[index],
+                u_axi_monitor.stall_last[index]);
+    end
+    foreach (u_axi_monitor.reset_cycle[index]) begin
+      $fdisplay(file, "reset_outstanding %0d %0d", u_axi_monitor.reset_cycle[index],
+                u_axi_monitor.reset_bursts[index]);
+    end
     foreach (irq_rises[index]) $fdisplay(file, "irq_rise %0d", irq_rises[index]);
     // Singles behind a sorter stall count here, so a latency scenario needs the sorter to keep up
     $fdisplay(file, "latency_max %0d", (u_latency.stalled_max > u_latency.latency_max) ?
