@@ -390,7 +390,8 @@ Every scenario runs on the small build unless marked large.
    * - ``reset_midtraffic``
      - Reset while the detectors keep driving, a read in the first cycle after reset, a second run
    * - ``reset_first_cycle``
-     - Reset with the memory stalling 70% of cycles so that bursts are outstanding, link words in the last
+     - Reset inside a DMA write window with the memory stalling 70% of cycles, so that bursts are
+       outstanding (the window moves with DMA timing and the seed), link words in the last
        cycle before, the first and last reset cycles and the first cycle after, reset values read from the
        first cycle after, a one-cycle reset followed at once by a write, and a second run
    * - ``stop_rerun``
