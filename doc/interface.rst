@@ -194,9 +194,11 @@ Silence
 ~~~~~~~
 
 A link is declared silent when no accepted word has arrived for ``SILENT_TIMEOUT`` cycles and its FIFO is
-empty. Words rejected as malformed or out of order do not restart the timer. A disabled link, and every link
-once acquisition stops, is declared silent as soon as its FIFO is empty. The next accepted word revives the
-link. While a link is silent its leaf in the merge offers local time minus ``LATENESS`` minus 8 ticks as
+empty. Words rejected as malformed or out of order do not restart the timer. An accepted epoch word restarts
+the timer only once the link has a bound (see lagging links), because a link that has sent no single or
+heartbeat since start would otherwise hold W at ``FRAME_START`` with epoch words alone. A disabled link, and
+every link once acquisition stops, is declared silent as soon as its FIFO is empty. The next word that
+restarts the timer revives the link. While a link is silent its leaf in the merge offers local time minus ``LATENESS`` minus 8 ticks as
 its bound (the silent bound). The 8 ticks cover the cycles between taking a reviving word and checking its
 order. A single that a revived link sends earlier than what the merge has already released is counted
 ``late``.
@@ -238,6 +240,13 @@ As an example, take ``LATENESS`` 1024 and ``SILENT_TIMEOUT`` 4096. A link whose 
 heartbeat with the same time h every 1,000 cycles. Its bound falls behind once local time passes h / 128 +
 1024 ticks, and 4096 cycles later the link lags. From then on W follows the other links and the silent
 bound (local time minus 1032 ticks), and their singles are released as before.
+
+A link that stops advancing can hold W for up to ``LATENESS`` + ``SILENT_TIMEOUT`` + 8 cycles before it
+lags, and the healthy links must buffer every single they send in that time. Each link holds 70 words
+(64 in its FIFO, 2 in the ingress and 4 in its leaf), so the settings must keep that product well below
+70 at the highest rate. At 8 Mcps a link sends 0.0178 singles per cycle. The defaults (``LATENESS`` 1024,
+``SILENT_TIMEOUT`` 4096) give about 91 singles and overflow healthy links. ``LATENESS`` 1024 with
+``SILENT_TIMEOUT`` 1024 gives about 37 on average, which leaves room for Poisson bursts and heartbeats.
 
 Merge order and the watermark
 -----------------------------
@@ -909,6 +918,18 @@ point of the last frame (the stop time plus the close delay) to the sorter with 
 later ones itself, without releasing them, before the last close marker. The last close marker is inserted only once
 every stream has ended. The merge and the link FIFOs are then empty, and a second start finds them as
 after reset.
+
+This also holds where the ingress decides the frame itself. A single dropped as ``overflow`` or ``order``
+and stamped at or after the stop time is counted ``range`` in the last frame, and the dead ticks of a
+heartbeat stamped at or after the stop time count in the last frame. The ingress applies this to every
+word whose order check resolves from 2 cycles after the stop cycle on, whatever the published view
+shows by then. A word stamped 6 or more ticks ahead of local time and dropped before that is not
+covered and can count in a frame that is never written.
+
+The last frame is the frame that holds the stop time, with two special cases. A stop before
+``FRAME_START`` makes frame 0 the last frame, with length 0 and marked truncated. A stop exactly on a
+boundary B(k+1) lets frame k close at its full length, untruncated, and the last frame is frame k+1 with
+length 0. In both cases every single at or after the stop time counts ``range`` in that empty last frame.
 
 For example, with the stop time at tick 1,000,000, a single at tick 999,999 is counted under its own
 outcome in the last frame, and singles at ticks 1,000,000 and 1,000,300 (the second one past the close
