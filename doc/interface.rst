@@ -921,10 +921,11 @@ after reset.
 
 This also holds where the ingress decides the frame itself. A single dropped as ``overflow`` or ``order``
 and stamped at or after the stop time is counted ``range`` in the last frame, and the dead ticks of a
-heartbeat stamped at or after the stop time count in the last frame. The ingress applies this to every
-word whose order check resolves from 2 cycles after the stop cycle on, whatever the published view
-shows by then. A word stamped 6 or more ticks ahead of local time and dropped before that is not
-covered and can count in a frame that is never written.
+heartbeat stamped at or after the stop time count in the last frame. The ingress decides this against
+the stop time itself for every word taken in the last 3 cycles before the stop, whatever the published
+view shows by then. Note that a word taken earlier and stamped 4 or more ticks ahead of local time is
+not covered, and its drop or dead ticks can count in the frame after the last frame, which is never
+written.
 
 The last frame is the frame that holds the stop time, with two special cases. A stop before
 ``FRAME_START`` makes frame 0 the last frame, with length 0 and marked truncated. A stop exactly on a

@@ -8,25 +8,27 @@ module cbd_link_ingress
 #(
     parameter int LINK_ID = 0
 ) (
-    input  logic                       i_clk,
-    input  logic                       i_rst_n,
-    input  logic                       i_tvalid,
-    output logic                       o_tready,
-    input  logic        [        63:0] i_tdata,
-    input  logic                       i_run,
-    input  logic                       i_start,
-    input  logic                       i_enable,
-    input  tick_t                      i_now,
-    input  logic        [SILENT_W-1:0] i_silent_timeout,
-    input  logic      [LATENESS_W-1:0] i_lateness,
-    input  frame_view_t                i_view,
-    output logic                       o_item_valid,
-    input  logic                       i_item_ready,
-    output link_item_t                 o_item,
-    output logic                       o_silent,
-    output logic                       o_lagging,
-    output lane_event_t                o_lane,
-    output logic                       o_malformed
+    input  logic                         i_clk,
+    input  logic                         i_rst_n,
+    input  logic                         i_tvalid,
+    output logic                         o_tready,
+    input  logic        [          63:0] i_tdata,
+    input  logic                         i_run,
+    input  logic                         i_start,
+    input  logic                         i_stop,
+    input  tick_t                        i_stop_time,
+    input  logic                         i_enable,
+    input  tick_t                        i_now,
+    input  logic        [  SILENT_W-1:0] i_silent_timeout,
+    input  logic        [LATENESS_W-1:0] i_lateness,
+    input  frame_view_t                  i_view,
+    output logic                         o_item_valid,
+    input  logic                         i_item_ready,
+    output link_item_t                   o_item,
+    output logic                         o_silent,
+    output logic                         o_lagging,
+    output lane_event_t                  o_lane,
+    output logic                         o_malformed
 );
 
   localparam int WORD_W = 64;
@@ -109,7 +111,24 @@ module cbd_link_ingress
   time_t                           prev_time_r;
   logic                            accept_last_r;
   logic                            accept_second_r;
+  fslot_t                          view_slot;
   fslot_t                          resolve_slot;
+
+  // Stop cut
+  logic                            stop_seen_r;
+  tick_t                           stop_time_r;
+  tick_t                           cut_time;
+  logic         [             1:0] cut_pipe_r;
+  logic                            before_cut;
+  logic                            unused_equal_cut;
+  // Only the bank of the stop time is needed
+  /* verilator lint_off UNUSEDSIGNAL */
+  fslot_t                          stop_slot;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic         [             1:0] stop_slot_wait_r;
+  logic                            stop_bank_r;
+  logic                            stop_bank;
+  logic                            resolve_cut;
 
   // Resolve
   word_kind_e                      resolve_kind;
@@ -238,7 +257,7 @@ module cbd_link_ingress
 
   // Low bits more than half a wrap away from local time belong to the neighbouring epoch, so we
   // keep only the borrow and the top bit of the difference.
-  assign near_diff = {1'b0, in_word_r[LINK_TIME_W-1:0]} - {1'b0, local_low};
+  assign near_diff        = {1'b0, in_word_r[LINK_TIME_W-1:0]} - {1'b0, local_low};
 
   always_comb begin
     epoch_in_range = 1'b0;
@@ -271,7 +290,7 @@ module cbd_link_ingress
   end
 
   // Time extension
-  assign decode_kind         = word_kind_e'(decode_word_r[WORD_W-1:WORD_W-2]);
+  assign decode_kind = word_kind_e'(decode_word_r[WORD_W-1:WORD_W-2]);
   assign decode_epoch_accept = decode_valid_r && decode_epoch_ok_r;
 
   assign decode_malformed = decode_kind == WORD_RESERVED ||
@@ -387,14 +406,86 @@ module cbd_link_ingress
       .i_clk (i_clk),
       .i_time(extended_time_r),
       .i_view(i_view),
-      .o_slot(resolve_slot)
+      .o_slot(view_slot)
   );
 
+  // Stop cut
+  // The published view shows the stop only some cycles after the stop cycle. A drop or dead tick at
+  // or after the stop time must land in the last frame, so from the stop cycle on we compare every
+  // word against the stop time ourselves and take the bank of the stop time against the view of
+  // the stop cycle, as the accountant does when it cuts the view.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_start) begin
+      stop_seen_r <= 1'b0;
+    end else if (i_stop) begin
+      stop_seen_r <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_stop) begin
+      stop_time_r <= i_stop_time;
+    end
+  end
+
+  assign cut_time = i_stop ? i_stop_time : stop_time_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_start) begin
+      cut_pipe_r <= '0;
+    end else begin
+      cut_pipe_r <= {cut_pipe_r[0], i_stop || stop_seen_r};
+    end
+  end
+
+  cbd_time_cmp #(
+      .WIDTH(TICK_W)
+  ) u_compare_cut (
+      .i_clk   (i_clk),
+      .i_en    (1'b1),
+      .i_a     (extended_time_r[TIME_W-1:SUBTICK_W]),
+      .i_b     (cut_time),
+      .o_before(before_cut),
+      .o_equal (unused_equal_cut)
+  );
+
+  cbd_frame_slot u_stop_slot (
+      .i_clk (i_clk),
+      .i_time({i_stop_time, SUBTICK_W'(0)}),
+      .i_view(i_view),
+      .o_slot(stop_slot)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_start) begin
+      stop_slot_wait_r <= '0;
+    end else begin
+      stop_slot_wait_r <= {stop_slot_wait_r[0], i_stop};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (stop_slot_wait_r[1]) begin
+      stop_bank_r <= stop_slot.bank;
+    end
+  end
+
+  assign stop_bank   = stop_slot_wait_r[1] ? stop_slot.bank : stop_bank_r;
+  assign resolve_cut = cut_pipe_r[1] && !before_cut;
+
+  always_comb begin
+    resolve_slot = view_slot;
+    if (resolve_cut) begin
+      resolve_slot.range = 1'b1;
+      resolve_slot.bank  = stop_bank;
+    end
+  end
+
   // Resolve
-  assign resolve_kind      = word_kind_e'(resolve_word_r[WORD_W-1:WORD_W-2]);
-  assign resolve_single    = resolve_valid_r && resolve_kind == WORD_SINGLE;
+  assign resolve_kind = word_kind_e'(resolve_word_r[WORD_W-1:WORD_W-2]);
+  assign resolve_single = resolve_valid_r && resolve_kind == WORD_SINGLE;
   assign resolve_heartbeat = resolve_valid_r && resolve_kind == WORD_HEARTBEAT;
-  assign resolve_epoch     = resolve_time_r[TIME_W-1:LINK_TIME_W];
+  assign resolve_epoch = resolve_time_r[TIME_W-1:LINK_TIME_W];
 
   assign resolve_epoch_accept = resolve_valid_r && resolve_kind == WORD_EPOCH &&
       !resolve_malformed_r;
@@ -437,17 +528,17 @@ module cbd_link_ingress
   // epoch word when that epoch differs from the last one written. A newer heartbeat replaces the
   // held one and goes behind everything else, and a single that finds the single slot still
   // taken is dropped as overflow.
-  assign held_any              = heartbeat_held_r || single_held_r;
-  assign head_is_heartbeat     = heartbeat_held_r && (!single_held_r || heartbeat_first_r);
-  assign head_word             = head_is_heartbeat ? heartbeat_word_r : single_word_r;
-  assign head_epoch            = head_is_heartbeat ? heartbeat_epoch_r : single_epoch_r;
-  assign head_epoch_written    = written_epoch_valid_r && head_epoch == written_epoch_r;
+  assign held_any = heartbeat_held_r || single_held_r;
+  assign head_is_heartbeat = heartbeat_held_r && (!single_held_r || heartbeat_first_r);
+  assign head_word = head_is_heartbeat ? heartbeat_word_r : single_word_r;
+  assign head_epoch = head_is_heartbeat ? heartbeat_epoch_r : single_epoch_r;
+  assign head_epoch_written = written_epoch_valid_r && head_epoch == written_epoch_r;
   assign resolve_epoch_written = written_epoch_valid_r && resolve_epoch == written_epoch_r;
 
   // An idle port writes the epoch that the next word will need, so a link that starts at full
   // rate does not have to park its first word.
-  assign compare_kind          = word_kind_e'(compare_word_r[WORD_W-1:WORD_W-2]);
-  assign compare_epoch         = compare_time_r[TIME_W-1:LINK_TIME_W];
+  assign compare_kind = word_kind_e'(compare_word_r[WORD_W-1:WORD_W-2]);
+  assign compare_epoch = compare_time_r[TIME_W-1:LINK_TIME_W];
   assign compare_epoch_written = written_epoch_valid_r && compare_epoch == written_epoch_r;
 
   assign compare_timed = compare_valid_r &&
@@ -642,8 +733,8 @@ module cbd_link_ingress
       .o_count(out_count)
   );
 
-  assign o_item_valid = out_valid;
-  assign o_item       = out_data;
+  assign o_item_valid  = out_valid;
+  assign o_item        = out_data;
 
   // Lagging
   // The bound is the previous accepted time, and it is behind once it falls under local time minus
@@ -699,7 +790,8 @@ module cbd_link_ingress
   assign o_lagging = lagging_r && active;
 
   // Silence
-  assign timer_restart = in_order || resolve_epoch_accept;
+  // An epoch word counts only once the link has a bound, so that epoch words alone can't hold W
+  assign timer_restart = in_order || (resolve_epoch_accept && prev_valid_r);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_start) begin
@@ -777,8 +869,7 @@ module cbd_link_ingress
     end else begin
       drop_valid_r <= (resolve_single && order_error) || overflow;
       dead_valid_r <= resolve_heartbeat && in_order;
-      malformed_r  <= (resolve_valid_r && resolve_malformed_r) ||
-          (resolve_heartbeat && order_error);
+      malformed_r <= (resolve_valid_r && resolve_malformed_r) || (resolve_heartbeat && order_error);
     end
   end
 
@@ -835,6 +926,10 @@ module cbd_link_ingress
   a_tready_low_in_reset :
   assert property (@(posedge i_clk) !i_rst_n |-> !o_tready);
 
+  // The stop time is the local time of the first cycle with TREADY low
+  a_stop_with_tready_low :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_stop |-> !o_tready);
+
   a_no_write_when_full :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) wr_en |-> count_r != FIFO_FULL_COUNT);
 
@@ -864,7 +959,9 @@ module cbd_link_ingress
 
   a_item_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_start)
-      o_item_valid && !i_item_ready |=> o_item_valid && $stable(o_item));
+      o_item_valid && !i_item_ready |=> o_item_valid && $stable(
+      o_item
+  ));
 `endif
 
 endmodule

@@ -276,6 +276,8 @@ module cbd_top
       .i_tdata         (i_link_tdata[link]),
       .i_run           (run),
       .i_start         (start),
+      .i_stop          (stop),
+      .i_stop_time     (stop_time),
       .i_enable        (link_enable[link]),
       .i_now           (now),
       .i_silent_timeout(direct.silent_timeout),

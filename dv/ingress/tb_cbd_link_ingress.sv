@@ -22,7 +22,10 @@ module tb_cbd_link_ingress;
   logic        [63:0] tdata = '0;
   logic               run = 1'b0;
   logic               start = 1'b0;
+  logic               stop = 1'b0;
+  tick_t              stop_time = '0;
   logic               enable = 1'b1;
+  frame_view_t        view = '0;
   tick_t              now = NOW_START;
   logic               item_valid;
   logic               item_ready = 1'b1;
@@ -41,10 +44,12 @@ module tb_cbd_link_ingress;
       .i_tdata         (tdata),
       .i_run           (run),
       .i_start         (start),
+      .i_stop          (stop),
+      .i_stop_time     (stop_time),
       .i_enable        (enable),
       .i_now           (now),
       .i_silent_timeout(SILENT_W'(1024)),
-      .i_view          ('0),
+      .i_view          (view),
       .o_item_valid    (item_valid),
       .i_item_ready    (item_ready),
       .o_item          (item),
@@ -57,6 +62,11 @@ module tb_cbd_link_ingress;
   int unsigned     valid_percent = 0;
   int unsigned     ready_percent = 100;
   time_t           last_time = '0;
+
+  // Scripted cases drive the link themselves and check the lane events they expect
+  bit              scripted = 1'b0;
+  lane_event_t     drops               [$];
+  lane_event_t     deads               [$];
 
   // Singles taken and not yet seen at the output
   single_t         expected            [$];
@@ -116,14 +126,17 @@ module tb_cbd_link_ingress;
       fail($sformatf("TREADY %b with reset %b, run %b, enable %b", tready, !rst_n, run, enable));
     end
 
-    if (rst_n && tvalid && tready) begin
+    if (scripted) begin
+      if (rst_n && lane.drop_valid) drops.push_back(lane);
+      if (rst_n && lane.dead_valid) deads.push_back(lane);
+    end else if (rst_n && tvalid && tready) begin
       expected.push_back(expect_single(single_word_t'(tdata)));
       taken++;
     end else if (tvalid) begin
       offered_refused++;
     end
 
-    if (rst_n && item_valid && item_ready) begin
+    if (rst_n && item_valid && item_ready && !scripted) begin
       if (!item.is_single) begin
         fail("bound item from a link that sent no heartbeat");
       end else if (expected.size() == 0) begin
@@ -137,7 +150,7 @@ module tb_cbd_link_ingress;
       end
     end
 
-    if (rst_n && (lane.drop_valid || malformed))
+    if (rst_n && !scripted && (lane.drop_valid || malformed))
       fail("drop or malformed word from an in-order single");
   end
 
@@ -145,7 +158,8 @@ module tb_cbd_link_ingress;
   always @(posedge clk) begin
     now <= now + 1'b1;
     item_ready <= $urandom_range(99) < ready_percent;
-    if ($urandom_range(99) < valid_percent) begin
+    if (scripted) begin
+    end else if ($urandom_range(99) < valid_percent) begin
       tvalid <= 1'b1;
       if (!tvalid || tready) tdata <= next_single();
     end else if (!tvalid || tready) begin
@@ -172,6 +186,149 @@ module tb_cbd_link_ingress;
     @(posedge clk);
     start <= 1'b0;
     run   <= 1'b1;
+  endtask
+
+  function automatic logic [63:0] single_at(tick_t tick);
+    single_word_t word;
+    time_t        stamp;
+    stamp         = {tick, SUBTICK_W'(0)};
+    word          = '0;
+    word.kind     = WORD_SINGLE;
+    word.time_low = stamp[LINK_TIME_W-1:0];
+    return word;
+  endfunction
+
+  function automatic logic [63:0] heartbeat_at(tick_t tick, int unsigned dead_ticks);
+    heartbeat_word_t word;
+    time_t           stamp;
+    stamp           = {tick, SUBTICK_W'(0)};
+    word.kind       = WORD_HEARTBEAT;
+    word.dead_ticks = DEAD_W'(dead_ticks);
+    word.time_low   = stamp[LINK_TIME_W-1:0];
+    return word;
+  endfunction
+
+  function automatic logic [63:0] epoch_now();
+    epoch_word_t word;
+    time_t       local_time;
+    local_time = {now, SUBTICK_W'(0)};
+    word.kind  = WORD_EPOCH;
+    word.zero  = '0;
+    word.epoch = local_time[TIME_W-1:LINK_TIME_W];
+    return word;
+  endfunction
+
+  function automatic void check_slot(string what, fslot_t slot, fslot_t want);
+    if (slot !== want) fail($sformatf("%s in slot %b, expected %b", what, slot, want));
+  endfunction
+
+  // Words taken in the last cycles before a stop, stamped at or after the stop time, while the view
+  // still shows the stop time in frame 3 (bank 1) and B(4) 50 ticks after it. The heartbeat and the
+  // single that fails the order check must land in the last frame as range, and the one before the
+  // stop time in its own frame.
+  task automatic stop_cut_case();
+    tick_t stop_tick;
+    stop_tick = now + tick_t'(30);
+    view <= '{
+        running: 1'b1,
+        index: FRAME_IDX_W'(3),
+        start: stop_tick - tick_t'(1000),
+        mid: stop_tick + tick_t'(50),
+        stop: stop_tick + tick_t'(100_000),
+        closing: 1'b0,
+        last: 1'b0,
+        release_limit: stop_tick + tick_t'(100_000),
+        now_bank: 1'b1
+    };
+    start_run();
+    scripted = 1'b1;
+    drops.delete();
+    deads.delete();
+    while (now + 1'b1 != stop_tick - tick_t'(4)) @(posedge clk);
+    tvalid <= 1'b1;
+    tdata  <= single_at(stop_tick + tick_t'(70));
+    @(posedge clk);
+    tdata <= heartbeat_at(stop_tick + tick_t'(80), 7);
+    @(posedge clk);
+    tdata <= single_at(stop_tick + tick_t'(60));
+    @(posedge clk);
+    tdata <= single_at(stop_tick - tick_t'(5));
+    @(posedge clk);
+    tvalid    <= 1'b0;
+    run       <= 1'b0;
+    stop      <= 1'b1;
+    stop_time <= stop_tick;
+    @(posedge clk);
+    stop <= 1'b0;
+    run_cycles(DRAIN_CYCLES);
+
+    if (deads.size() != 1) begin
+      fail($sformatf("stop cut: %0d dead-tick events, expected 1", deads.size()));
+    end else begin
+      if (deads[0].dead_ticks != DEAD_W'(7)) fail("stop cut: wrong dead ticks");
+      check_slot("dead ticks after the stop time", deads[0].dead_slot,
+                 '{range: 1'b1, bank: 1'b1});
+    end
+    if (drops.size() != 2) begin
+      fail($sformatf("stop cut: %0d drops, expected 2", drops.size()));
+    end else begin
+      if (drops[0].drop_outcome != CNT_ORDER || drops[1].drop_outcome != CNT_ORDER)
+        fail("stop cut: drops not counted as order");
+      check_slot("order drop after the stop time", drops[0].drop_slot,
+                 '{range: 1'b1, bank: 1'b1});
+      check_slot("order drop before the stop time", drops[1].drop_slot,
+                 '{range: 1'b0, bank: 1'b1});
+    end
+    $display("%-26s dead events %0d, drops %0d", "stop cut", deads.size(), drops.size());
+  endtask
+
+  // A link that sends only epoch words after start must go silent, and once it has accepted a
+  // single its epoch words keep it awake.
+  task automatic epoch_only_case();
+    int unsigned silent_cycles;
+    int unsigned first_silent_cycles;
+    start_run();
+    scripted = 1'b1;
+    silent_cycles = 0;
+    repeat (30) begin
+      tvalid <= 1'b1;
+      tdata  <= epoch_now();
+      @(posedge clk);
+      tvalid <= 1'b0;
+      repeat (99) begin
+        @(posedge clk);
+        if (silent) silent_cycles++;
+      end
+    end
+    if (!silent || silent_cycles < 1500)
+      fail($sformatf("epoch words alone kept the link awake (silent in %0d cycles)", silent_cycles
+           ));
+    first_silent_cycles = silent_cycles;
+
+    tvalid <= 1'b1;
+    tdata  <= single_at(now - tick_t'(100));
+    @(posedge clk);
+    tvalid <= 1'b0;
+    run_cycles(20);
+    if (silent) fail("a single did not revive the link");
+    silent_cycles = 0;
+    repeat (30) begin
+      tvalid <= 1'b1;
+      tdata  <= epoch_now();
+      @(posedge clk);
+      tvalid <= 1'b0;
+      repeat (99) begin
+        @(posedge clk);
+        if (silent) silent_cycles++;
+      end
+    end
+    if (silent_cycles != 0)
+      fail($sformatf("link with a bound went silent between epoch words (%0d cycles)", silent_cycles
+           ));
+    $display("%-26s silent in %0d of 3000 cycles, then awake", "epoch words only",
+             first_silent_cycles);
+    run <= 1'b0;
+    run_cycles(DRAIN_CYCLES);
   endtask
 
   initial begin
@@ -224,6 +381,12 @@ module tb_cbd_link_ingress;
     drain("second run");
 
     if (taken == 0 || seen != taken) fail($sformatf("%0d singles taken, %0d out", taken, seen));
+
+    // Scripted cases
+    run <= 1'b0;
+    run_cycles(DRAIN_CYCLES);
+    stop_cut_case();
+    epoch_only_case();
     if (errors == 0) $display("PASS ingress");
     else $display("FAIL ingress %0d errors", errors);
     $finish;
