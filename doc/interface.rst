@@ -198,8 +198,8 @@ empty. Words rejected as malformed or out of order do not restart the timer. An 
 the timer only once the link has a bound (see lagging links), because a link that has sent no single or
 heartbeat since start would otherwise hold W at ``FRAME_START`` with epoch words alone. A disabled link, and
 every link once acquisition stops, is declared silent as soon as its FIFO is empty. The next word that
-restarts the timer revives the link. While a link is silent its leaf in the merge offers local time minus ``LATENESS`` minus 8 ticks as
-its bound (the silent bound). The 8 ticks cover the cycles between taking a reviving word and checking its
+restarts the timer revives the link. While a link is silent its leaf in the merge offers local time minus
+``LATENESS`` minus 8 ticks as its bound (the silent bound). The 8 ticks cover the cycles between taking a reviving word and checking its
 order. A single that a revived link sends earlier than what the merge has already released is counted
 ``late``.
 
@@ -930,7 +930,7 @@ written.
 The last frame is the frame that holds the stop time, with two special cases. A stop before
 ``FRAME_START`` makes frame 0 the last frame, with length 0 and marked truncated. A stop exactly on a
 boundary B(k+1) lets frame k close at its full length, untruncated, and the last frame is frame k+1 with
-length 0. In both cases every single at or after the stop time counts ``range`` in that empty last frame.
+length 0, marked truncated. In both cases every single at or after the stop time counts ``range`` in that empty last frame.
 
 For example, with the stop time at tick 1,000,000, a single at tick 999,999 is counted under its own
 outcome in the last frame, and singles at ticks 1,000,000 and 1,000,300 (the second one past the close
