@@ -1605,6 +1605,13 @@ class Model:
             single.frame, outcome = place[0], "range" if place[1] else "late"
             add(single.frame, single.link, ITEM[outcome], 1)
         for outcome, link, time, cycle in ingress.drops:
+            # A single dropped for order or overflow at or after the stop time is still range
+            if stop_low is not None and time >= stop_low:
+                if time < stop_high:
+                    self.errors.append(f"dropped single at {time} units may lie on either side "
+                                       "of the stop time")
+                add(last, link, ITEM["range"], 1)
+                continue
             place = self._place(result, time, cycle, cycle + LANE)
             if place is not None:
                 add(place[0], link, ITEM["range" if place[1] else outcome], 1)
