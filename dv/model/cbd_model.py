@@ -962,7 +962,9 @@ class Ingress:
                     self.malformed.append((link, cycle))
                     continue
                 epoch[link] = value & EPOCH_MASK
-                self._accept(link, cycle)
+                # An epoch word restarts the silence timer only once the link has a bound
+                if link in previous:
+                    self._accept(link, cycle)
                 continue
             low = value & LOW_MASK
             if link in epoch:
@@ -1627,6 +1629,12 @@ class Model:
                 frames[frame].formed += 1
         for link, time, dead, cycle in ingress.dead:
             if dead == 0:
+                continue
+            if stop_low is not None and time >= stop_low:
+                if time < stop_high:
+                    self.errors.append(f"heartbeat at {time} units may lie on either side of the "
+                                       "stop time")
+                add(last, link, ITEM["dead"], dead)
                 continue
             place = self._place(result, time, cycle, cycle + LANE)
             if place is None:

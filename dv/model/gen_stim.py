@@ -297,6 +297,11 @@ class Generator:
             self.poisson(words, options)
         elif key in ("single", "heartbeat", "epoch", "word"):
             self.directed(key, words, options)
+        elif key == "epochs":
+            first, last, link = (int(word, 0) for word in words[1:4])
+            step = int(options.get("step", "1000"), 0)
+            for cycle in range(first, last + 1, step):
+                self.directed("epoch", ["epoch", str(cycle), str(link), "auto"], {})
         elif key == "dense":
             self.dense(words, options)
         elif key == "burst":
