@@ -241,6 +241,32 @@ class Stop(unittest.TestCase):
                          ((1, 1), (0, 0)))
 
 
+    def test_drops_and_dead_ticks_after_the_stop_time(self):
+        # Stop at 20000: an order drop and a heartbeat past the boundary at 22000, taken just before
+        words = [(cycle, link, heartbeat(cycle)) for cycle in range(1000, 19900, 64)
+                 for link in range(8)]
+        words += [(19990, 4, 511 << 40 | (19990 + 70) * 128),
+                  (19995, 4, 511 << 40 | (19995 + 30) * 128),
+                  (19996, 5, 2 << 62 | 9 << 40 | 22010 * 128)]
+        model = cbd_model.Model(run_stim(words, ["reg 20000 W 16 0"], end=40000))
+        self.assertEqual(model.errors, [])
+        frame = model.results[0].frames[-1]
+        self.assertEqual(frame.counters[(4, cbd_model.ITEM["range"])], (2, 2))
+        self.assertEqual(frame.counters.get((4, cbd_model.ITEM["order"]), (0, 0)), (0, 0))
+        self.assertEqual(frame.counters[(5, cbd_model.ITEM["dead"])], (9, 9))
+
+
+class EpochOnly(unittest.TestCase):
+    def test_epoch_words_without_a_bound_leave_the_link_silent(self):
+        # Link 3 sends only epoch words, so it is silent from the timeout after the start on
+        words = [(cycle, 3, 1 << 62) for cycle in range(200, 29000, 256)]
+        words += [(cycle, 0, heartbeat(cycle)) for cycle in range(1000, 29000, 300)]
+        model = cbd_model.Model(run_stim(words))
+        self.assertEqual(model.results[0].ingress.accepted.get(3, []), [])
+        frame = model.results[0].frames[0]
+        self.assertEqual(frame.counters[(3, cbd_model.ITEM["silent"])], (20000, 20000))
+
+
 class Ports(unittest.TestCase):
     def test_no_word_taken_in_or_right_after_reset(self):
         stim = run_stim([], ["reset 10000 16"])
