@@ -154,3 +154,69 @@ Second review
        when it opened, and a pair is checked against the table in force when it is formed, both by
        timestamp, so heartbeat timing cannot change the result.
      - ``apply_policy``, ``merge`` unit test
+
+Review of the record queue, lagging links and stop
+--------------------------------------------------
+
+The all-pairs record queue, lagging links, the stop drain, busy ticks to the cycle and the rule for words
+offered while TREADY is low were reviewed in the same way once written, by a reviewer who had only the
+requirements, the plan and the changed specification.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 30 22
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R1
+     - A link that sends only epoch words after the start kept restarting its silence timer and never
+       lagged, because it had no bound, so W stayed at ``FRAME_START`` and no frame closed.
+     - serious
+     - An accepted epoch word restarts the silence timer, and revives the link, only once the link has a
+       bound.
+     - ``ingress`` unit test (epoch words only), ``epoch_only_link``
+   * - R2
+     - A single or heartbeat taken in the last cycles before the stop and stamped past the next boundary
+       was filed against the view before the cut, in a bank that is never written.
+     - serious
+     - The ingress takes the stop and the stop time and files every word at or after the stop time as
+       ``range`` in the bank of the last frame from the stop cycle on. Words taken more than 3 cycles
+       before the stop are not covered (known issue).
+     - ``ingress`` unit test (stop cut), ``stop_edge_words``
+   * - R3
+     - A word held across a stop and a time reload is taken first in the next run, extended far ahead of
+       local time, and becomes the link's order reference, so the link's singles are ``order`` for
+       seconds.
+     - serious
+     - None yet (known issue).
+     - none
+   * - R4
+     - @R4_CASE@
+     - serious
+     - @R4_FIX@
+     - @R4_TEST@
+   * - R5
+     - With the reset values of ``LATENESS`` and ``SILENT_TIMEOUT`` a lagging link freezes W long enough for
+       healthy links at 8 Mcps to overflow.
+     - minor
+     - The FIFO budget is stated in the specification. The reset values are unchanged (known issue).
+     - none
+   * - R6
+     - A stop before ``FRAME_START`` or exactly on a boundary had no stated last frame.
+     - minor
+     - The specification states the last frame of both cases as the design builds it.
+     - none (text only)
+   * - R7
+     - @R7_CASE@
+     - minor
+     - @R7_FIX@
+     - @R7_TEST@
+   * - M1
+     - Watermark model: a link whose words arrive in order but older than local time minus ``LATENESS``
+       kept its silence timer running and held W for every link.
+     - serious
+     - Lagging links, which are treated as silent for W after ``SILENT_TIMEOUT``.
+     - ``lagging_link``, ``merge`` unit test, ``make model``
