@@ -7,7 +7,7 @@ module cbd_sorter_records
   import cbd_sorter_pkg::*;
 #(
     parameter int DEPTH = 32,
-    parameter int QUEUE_DEPTH = 32
+    parameter int QUEUE_DEPTH = (2 * DEPTH > 32) ? 2 * DEPTH : 32
 ) (
     input  logic                            i_clk,
     input  logic                            i_rst_n,
@@ -53,7 +53,8 @@ module cbd_sorter_records
   localparam int SOURCE_W = $clog2(SOURCES + 1);
   localparam int PAYLOAD_W = (RECORD_W > 2 * PAIRS) ? RECORD_W : 2 * PAIRS;
 
-  // Room kept for the records of closes already under way, three stages in each window
+  // Room for close records on their way in. A record enters two cycles after its close issues,
+  // and the level lags a cycle, so up to three per window are not yet counted.
   localparam int CLOSE_RESERVE = 3 * CLOSE_LANES;
   localparam int ARRIVAL_LIMIT = QUEUE_DEPTH - CLOSE_RESERVE;
 

@@ -297,7 +297,9 @@ module cbd_sorter_window
   assign unissued    = alloc_ptr_r - issue_ptr_r;
   assign issue_index = issue_ptr_r[INDEX_W-1:0];
   assign head_due    = (unissued != '0) && due_r[issue_index];
-  assign issue       = head_due && !i_hold && !i_keep[issue_index];
+  // Only a close that can form a record waits for room in the record queue
+  assign issue = head_due && (!i_hold || policy_r[issue_index] == POLICY_ALL) &&
+                 !i_keep[issue_index];
 
   // Close stage 1, partner and table lookup
   always_ff @(posedge i_clk) begin
