@@ -380,7 +380,7 @@ counted under ``lost_buffer`` in the frame of its own earlier single.
 Pairs formed at a window close are never lost. A close that can form a record (``discard`` or ``highest``)
 issues only while the queue holds fewer pairs than the arrival limit, and its record enters the queue two
 cycles after the close issues. A close record counts towards the pairs held from the cycle it enters the
-queue. Closes under ``all`` form no records and never wait for the queue. Close records and arrival pairs
+queue, ahead of an arrival in the same cycle. Closes under ``all`` form no records and never wait for the queue. Close records and arrival pairs
 share the queue only after an apply that changes the policy, while windows opened under the old policy
 close. An arrival can then be kept against a level that does not yet include up to six close records on
 their way in, so the queue can hold up to six pairs more than the arrival limit.
