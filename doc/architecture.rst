@@ -176,12 +176,11 @@ when a window buffer is full and its oldest close is the one held. A record form
 entry of its own.
 
 A count of the pairs held decides in one cycle whether an arrival is kept, and an arrival is kept or lost
-whole, so losses follow from the pairs ahead of it as the interface specification states. The queue has
-64 entries in the large build and 32 in the others, and no entry holds fewer than one pair. Arrivals may
-fill all but six pairs. The six are kept for close records on their way in, up to three from each
-window, because a record enters two cycles after its close issues and the level lags a cycle. Only closes under
-``discard`` and ``highest`` form records, so only they wait while the arrivals' share is full. A close
-under ``all`` that waited there would leave the window buffer to fill up and turn singles away.
+whole, so losses follow from the pairs ahead of it as the interface specification states. The queue has 32
+entries, and no entry holds fewer than one pair. Arrivals may fill all but six pairs. The six are kept for
+close records on their way in, up to three from each window, because a record enters two cycles after its
+close issues and the level lags a cycle. Only closes under ``discard`` and ``highest`` form records, so only
+they wait while the arrivals' share is full. A close under ``all`` has no record to wait for.
 
 Output DMA
 ----------

@@ -7,7 +7,7 @@ module cbd_sorter_records
   import cbd_sorter_pkg::*;
 #(
     parameter int DEPTH = 32,
-    parameter int QUEUE_DEPTH = (2 * DEPTH > 32) ? 2 * DEPTH : 32
+    parameter int QUEUE_DEPTH = 32
 ) (
     input  logic                            i_clk,
     input  logic                            i_rst_n,

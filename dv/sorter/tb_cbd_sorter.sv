@@ -1030,10 +1030,10 @@ module tb_cbd_sorter;
 
   // Arrivals with six to ten pairs each, one every `spacing` items. Each single pairs with the
   // singles of the last 16 ns, and the first LEAD_IN singles only fill the window. We work out
-  // the losses from our own pair counts and the arrival limit of 58 pairs, one leaving per cycle.
+  // the losses from our own pair counts and the arrival limit of 26 pairs, one leaving per cycle.
   // The gaps are picked so that every count from 6 to 10 occurs and, six items apart, some
-  // arrivals fill the queue to exactly 58 and some would take it to exactly 59.
-  localparam int RECORD_QUEUE_PAIRS = 58;
+  // arrivals fill the queue to exactly 26 and some would take it to exactly 27.
+  localparam int RECORD_QUEUE_PAIRS = 26;
   localparam int LEAD_IN = 6;
   localparam int RUN_SINGLES = 40;
   localparam int RATE_GAPS = LEAD_IN + RUN_SINGLES - 1;
