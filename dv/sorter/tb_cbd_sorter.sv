@@ -1030,7 +1030,7 @@ module tb_cbd_sorter;
 
   // Arrivals with six to ten pairs each, one every `spacing` items. Each single pairs with the
   // singles of the last 16 ns, and the first LEAD_IN singles only fill the window. We work out
-  // the losses from our own pair counts and the queue rule of 26 pairs, one leaving per cycle.
+  // the losses from our own pair counts and the arrival limit of 26 pairs, one leaving per cycle.
   // The gaps are picked so that every count from 6 to 10 occurs and, six items apart, some
   // arrivals fill the queue to exactly 26 and some would take it to exactly 27.
   localparam int RECORD_QUEUE_PAIRS = 26;
