@@ -194,10 +194,13 @@ requirements, the plan and the changed specification.
      - None yet (known issue).
      - none
    * - R4
-     - @R4_CASE@
+     - Under ``all`` with the reset acceptance table (every pair accepted) at the reference load, clusters
+       of singles fill the 26-pair arrival share of the record queue, so some arrivals lose their records.
      - serious
-     - @R4_FIX@
-     - @R4_TEST@
+     - None yet (known issue). A share of 56 pairs would suffice, but arrivals waiting that long keep their
+       window entries open and overrun the 32-entry window at the stress load. Closes that form no record
+       (under ``all``) no longer wait for queue room.
+     - ``throughput_ref_all_table`` (known-failing)
    * - R5
      - With the reset values of ``LATENESS`` and ``SILENT_TIMEOUT`` a lagging link freezes W long enough for
        healthy links at 8 Mcps to overflow.
@@ -210,10 +213,12 @@ requirements, the plan and the changed specification.
      - The specification states the last frame of both cases as the design builds it.
      - none (text only)
    * - R7
-     - @R7_CASE@
+     - The specification counted a close record toward the queue level when the close was issued, and the
+       design counts it when the record enters, after arrivals of the same cycles were admitted.
      - minor
-     - @R7_FIX@
-     - @R7_TEST@
+     - The specification states the design's rule. A close record counts from the cycle it enters, ahead
+       of an arrival entering in the same cycle.
+     - none (text only)
    * - M1
      - Watermark model: a link whose words arrive in order but older than local time minus ``LATENESS``
        kept its silence timer running and held W for every link.
