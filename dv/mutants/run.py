@@ -13,6 +13,8 @@ from pathlib import Path
 sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
 import run_tests  # noqa: E402
 
+import prove  # noqa: E402
+
 COPIED = ["rtl", "dv", "syn", "formal"]
 TOP_RUNNER = "dv/model/run_top.py"
 OUTCOMES = ["killed", "survived", "waived", "equivalent", "timeout", "build-error", "gone",
@@ -177,6 +179,7 @@ def main():
     parser.add_argument("--retired", default="dv/mutants/retired.tsv")
     parser.add_argument("--waivers", default="dv/mutants/waivers.tsv")
     parser.add_argument("--units", default="dv/mutants/units.txt")
+    parser.add_argument("--proofs", default="dv/mutants/proofs.tsv")
     parser.add_argument("--tests", default="dv/tests.txt")
     parser.add_argument("--work", default="build/mutants")
     parser.add_argument("-j", dest="workers", type=int, default=os.cpu_count() or 1,
@@ -191,6 +194,7 @@ def main():
     tests = {test["name"]: test for test in run_tests.read_tests(args.tests)}
     retired = read_retired(args.retired)
     waivers = read_waivers(args.waivers)
+    proofs = prove.read_proofs(args.proofs)
     rows = [row for row in read_rows(args.table) if row["id"] not in retired]
     problems = []
     if not args.ids and len(rows) != TABLE_SIZE:
@@ -255,8 +259,13 @@ def main():
             row = futures[future]
             outcome, detail, seconds = future.result()
             if outcome == "survived" and row["id"] in waivers:
-                outcome, reason = waivers[row["id"]]
-                detail = reason
+                kind, reason = waivers[row["id"]]
+                if kind == "waived":
+                    outcome, detail = kind, reason
+                else:
+                    proved, detail = prove.prove(row, proofs, work)
+                    if proved:
+                        outcome = kind
             counts[outcome] += 1
             print(f"{outcome:<11} {row['id']} {row['file']}:{row['line']} {row['test']} "
                   f"({seconds:.0f} s) {detail}".rstrip(), flush=True)
