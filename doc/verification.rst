@@ -661,6 +661,16 @@ is listed with its reason in ``dv/mutants/retired.tsv``. New rows are then drawn
 keep 30. A unit is switched on only while its own tests pass. A survivor gets a new test, and its test
 column is changed to name it.
 
+A survivor that looks equivalent is proved with ``dv/mutants/prove.py <id>``. It applies the row to a copy
+of the one file and has Yosys check the mutated module against the unchanged one (``equiv_make``,
+``equiv_simple`` and ``equiv_induct`` over three cycles), with the module's default parameters. The files
+read ahead of it and any register left unmatched are given in ``dv/mutants/proofs.tsv``. A register whose
+reset value changed must be left unmatched, because its next state differs in the reset cycle, and the
+proof then has to show that every reader masks the difference. Such a row is marked ``equivalent`` in
+``dv/mutants/waivers.tsv``, and ``make mutants`` runs its proof after the test and counts the row only when
+the proof passes. We first tried eqy on the whole module, but with about 3,000 partitions in
+``cbd_merge_root`` it was far from done after ten minutes, while one Yosys run takes about 30 s.
+
 Three rows survived their first run and were given new unit tests. M001 holds the DMA ring's full flag
 clear for the cycle after a rewind. Inside ``cbd_dma`` that cycle never takes a record, because the error
 state still blocks pushes, so the ``dma`` test drives a second ``cbd_dma_ring`` on its own through a
@@ -670,7 +680,11 @@ which checks TREADY against reset, run and link enable on every cycle. M012 and 
 ``merge_leaf``, which checks that a running leaf takes items whenever its queue has room, from the first
 cycle after start.
 
-Results of ``make mutants`` and of single-row runs, with the row's test:
+M024 was retired when the record queue was redesigned, because its per-slot loop left the file, and M031
+was drawn in its place. M019 has moved with the same redesign and is found by its text.
+
+Results on the current tree of the single-row runs (``make mutants MUTANT_ARGS="M019 M030 M031"``), and of
+``make mutants`` on the older tree for the other rows:
 
 .. list-table::
    :header-rows: 1
@@ -679,15 +693,25 @@ Results of ``make mutants`` and of single-row runs, with the row's test:
    * - Outcome
      - Rows
    * - killed (24)
-     - M001 to M004, M006 to M017, M020 to M023, M025, M026, M028, M029
+     - M001 to M004, M006 to M017, M020 to M023, M025, M026, M028, M029 (older tree)
    * - waived (2)
-     - M005 and M027, both equivalent, with the reasons in ``dv/mutants/waivers.tsv``
-   * - survived (4)
-     - M018, M019, M024, M030
+     - M005 and M027, with the reasons in ``dv/mutants/waivers.tsv``
+   * - equivalent (2)
+     - M019 and M030, proved by ``dv/mutants/prove.py``
+   * - survived (2)
+     - M018, M031
+   * - retired (1)
+     - M024
 
-The survivors still need a test or a proof. M019 and M024 add a loop pass at an index one past the array,
-whose write is dropped, and M030 changes the reset value of ``change_c_r``, which ``change_b_r`` masks in
-the first cycle after reset. All three look equivalent, but an eqy run on ``cbd_sorter_records`` proved
-only 628 of its 4680 partitions in ten minutes and was stopped. M018 leaves ``apply_published_r`` clear
-after the root moves W to ``APPLY_TIME``, so the apply marker goes out one decision later behind a
-repeated watermark item, which no test observes.
+M019 adds a loop pass at an index one past the array, whose write is dropped. M030 changes the reset value
+of ``change_c_r``, which ``change_b_r`` masks in the first cycle after reset.
+
+M018 leaves ``apply_published_r`` clear after the root moves W to ``APPLY_TIME``, so the apply marker, and
+every single behind it, leaves the root one decision later. No rule of the interface document bounds the
+cycles from the W item at ``APPLY_TIME`` to the marker, so no test can fail it on the specification alone.
+
+M031 subtracts a saturated single gap from the era in ``cbd_sorter_qual`` instead of adding it. Eras are
+only compared for equality, and steps of the single gap alone stay distinct when negated, so the fault
+shows only when they mix with steps of the watermark gap. An item with both gaps saturated, for example,
+then leaves the era where it was, and a window opened before the gap is judged by a clock distance that
+has wrapped. The ``sorter`` test has no such item, and a directed case for it is still to be written.
