@@ -711,7 +711,8 @@ every single behind it, leaves the root one decision later. No rule of the inter
 cycles from the W item at ``APPLY_TIME`` to the marker, so no test can fail it on the specification alone.
 
 M031 subtracts a saturated single gap from the era in ``cbd_sorter_qual`` instead of adding it. Eras are
-only compared for equality, and steps of the single gap alone stay distinct when negated, so the fault
-shows only when they mix with steps of the watermark gap. An item with both gaps saturated, for example,
-then leaves the era where it was, and a window opened before the gap is judged by a clock distance that
-has wrapped. The ``sorter`` test has no such item, and a directed case for it is still to be written.
+only compared for equality, and steps of the single gap alone stay distinct when negated, so the fault can
+show only where they mix with steps of the watermark gap and bring the era back to the value a window was
+opened in. The ``era_jumps`` case of the ``sorter`` test has both kinds of step but no window that this
+misjudges. Whether the merge stream can reach such a window, and so whether M031 needs a test or a proof,
+is not yet settled.
