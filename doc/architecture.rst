@@ -90,8 +90,11 @@ Time extension uses the local time base until the link's first epoch word, which
 base was set long before the start. The FIFO holds raw 64-bit words. The write side inserts an epoch word
 whenever the epoch it used changes, so the read side can rebuild the same 56-bit time.
 
-Only words accepted in time order restart the silence timer. A link whose words are all rejected (a bad
-epoch after a wrap, say) therefore still goes silent, and the merge stops waiting for it.
+Only words accepted in time order restart the silence timer, and an epoch word does so only once the link
+has a bound. A link whose words are all rejected (a bad epoch after a wrap, say), or that sends nothing
+but epoch words, therefore still goes silent, and the merge stops waiting for it. A link whose words are
+accepted but stay more than ``LATENESS`` behind local time for ``SILENT_TIMEOUT`` cycles is lagging, and
+the merge treats it as silent too, so a slow link costs only its own singles, which then count late.
 
 Watermark merge
 ---------------
@@ -114,8 +117,11 @@ against its published W and counts it late if it is below. Late singles are coun
 the output never goes backwards.
 
 A silent link offers local time minus ``LATENESS``. That keeps W moving when links pause, and keeps it
-finite when every link is silent. At a stop every leaf offers the stop time plus the close delay once its
-FIFO is empty, which pushes W past the end of the last frame.
+finite when every link is silent. At a stop each leaf, once its link is drained, offers an end-of-stream
+item that the nodes order after every key. The root closes the last frame only when that item reaches it,
+and it counts every single past the last close point as ``range`` in the last frame instead of releasing
+it, so nothing stays behind in the merge. The ingress files a word at or after the stop time as ``range``
+in the last frame from the stop cycle on.
 
 W travels in the stream. Every item the root sends to the sorter carries the W published with it, and a
 stage acts only on a W that arrived behind the singles it covers. Because the stream stalls as a whole, no

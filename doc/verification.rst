@@ -512,16 +512,16 @@ Not checked
 -----------
 
 The order of list-mode records, which the specification leaves free, the exact sorter stall ticks per
-frame and FIFO-full ticks outside ``overflow``, the DMA stall ticks per frame while the testbench writes no
-``dma_stall`` lines, ``WR_PTR`` and ``RD_PTR`` values during a run, the ``DMA idle`` and ``frame closing`` status bits,
-the interrupt output's edges, a ring write while running with an idle DMA, and frames still open when the
-simulation ends.
+frame and FIFO-full ticks outside ``overflow``, ``WR_PTR`` and ``RD_PTR`` values during a run, the ``DMA
+idle`` and ``frame closing`` status bits, the interrupt output's edges, a ring write while running with an
+idle DMA, and frames still open when the simulation ends. A stop before ``FRAME_START`` and a stop exactly
+on a boundary have no scenario.
 
 Results
 -------
 
-The scenario rows without a named RTL ran on the block before the changes to the lagging, stop, record
-queue and busy tick rules. The two rows that name an RTL ran the same scenarios with that change merged in.
+Every row below ran on the integrated block, with the lagging, stop, record queue and busy tick rules in
+place.
 
 .. list-table::
    :header-rows: 1
@@ -530,32 +530,17 @@ queue and busy tick rules. The two rows that name an RTL ran the same scenarios 
    * - Run
      - Result
    * - ``dv/model/test_model.py``
-     - 21 cases pass
-   * - The scenarios of ``dv/tests.txt`` (``dv/run_tests.py -j 2``)
-     - 38 pass. ``bad_epoch_link`` fails, and ``silent_midframe``, ``lagging_link``, ``stop_rerun``,
-       ``dense_partners_above`` and ``reset_first_cycle`` are listed as known-failing. The silent ticks of
-       ``bad_epoch_link`` and ``silent_midframe`` end 5 cycles after the take of the reviving word, and
-       ``silent_midframe`` also waits for the FIFO. The lagging link holds W, singles after the stop time
-       are not counted ``range``, the record queue keeps four pairs of an arrival, and the testbench does
-       not yet write the ``axil_accept`` and ``reset_outstanding`` lines
-   * - The small-build scenarios with the testbench that draws traffic in its detectors
-     - 31 pass. ``bad_epoch_link``, ``silent_midframe``, ``lagging_link``, ``stop_rerun``,
-       ``dense_partners_above`` and ``reset_first_cycle`` fail for the reasons above
-   * - The small-build scenarios on the accountant's busy tick RTL
-     - 32 pass, ``silent_midframe`` among them, with silent ticks exact in every frame
-   * - ``lagging_link``, ``stop_rerun`` and the dense partner runs on the merge and sorter RTL
-     - ``dense_partners_above`` and ``_below`` pass. ``lagging_link`` differs only in the silent ticks
-       that the busy tick RTL fixes. ``stop_rerun`` still counts singles after the stop time under their
-       own outcome and loses one past the close point
+     - 23 cases pass
+   * - The tests of ``dv/tests.txt`` (``make test``)
+     - @TEST_RESULT@
    * - ``full_frames_large`` (``make full-frames``)
-     - Passes: four frames (three closed by W and the truncated one), 777,740 singles counted, 159,969
-       list-mode records, decision latency 772 cycles against the bound of 1201. The simulation of 1.4
-       million cycles took 33 minutes on a fully loaded machine, and the check 90 seconds and 1.3 GB
-   * - Decision latency (``make test``), measured singles (no link silent or behind, sorter ready)
-     - 549 to 728 cycles in ``poisson_basic_*``, 469 to 766 in ``throughput_ref_*``, bound 1201
-   * - Decision latency, singles behind a sorter stall
-     - 735 to 770 cycles in ``poisson_basic_*``, 771 to 839 in ``throughput_ref_*``. In
-       ``stress_all_*`` up to 1921 cycles (1387 without the stall cycles), outside the premise
+     - Passes: four frames (three closed by W and the truncated one), 778,369 singles counted, decision
+       latency 880 cycles against the bound of 1201
+   * - Decision latency of every single (``make test``, checker)
+     - 735 to 770 cycles in ``poisson_basic_*``, 784 to 839 cycles in ``throughput_ref_*``, bound 1201
+   * - Decision latency, singles the testbench asserts (no link silent or behind, sorter ready)
+     - 549 to 728 cycles in ``poisson_basic_*``, bound 1201. In ``stress_all_*`` up to 1921 cycles
+       (1387 without the stall cycles) with the sorter stalled, outside the premise
    * - The AXI4-Stream checker against a copy of the detector that drops a refused word
      - ``reset_midtraffic`` fails on ``TVALID dropped before the handshake`` on links 3, 4 and 5
 

@@ -27,26 +27,30 @@ and the busy ticks of every stage. Pairs and frame records go to two host rings 
 | Folder | What is there |
 |---|---|
 | `rtl/` | The RTL, one module per file, with `cbd_common.f`, `cbd_large.f` (32 links, 32-entry window, 128-entry delay line) and `cbd_small.f` (8, 16, 64) |
-| `dv/` | Unit testbenches, the top-level testbench, the NumPy reference model, scenarios in `dv/tests/cases/`, mutants |
+| `dv/` | Unit testbenches, the top-level testbench with behavioural detectors, the NumPy reference model, scenarios in `dv/tests/cases/`, coverage, mutants, the gate-level testbench |
 | `doc/` | `interface.rst` (ports, registers, records, rules), `architecture.rst`, `decay.rst`, `verification.rst`, `formal.rst`, `model.rst`, `design_review.rst`, `synthesis.rst` |
 | `formal/` | SymbiYosys proofs |
 | `model/` | Murphi models of the watermark protocol and the merge pipeline |
-| `syn/` | Elaboration checks, and the synthesis config and SDC for the stock OpenROAD flow |
+| `syn/` | Elaboration checks, the config and SDC for the stock OpenROAD flow, and the synthesis and layout scripts |
 | `sw/cbd_regs.h` | Register header for software |
 
 ## Features
 
 - Link ingress per module: word parsing, 56-bit time extension (nearest local time until the first epoch
   word), order and malformed checks, a 64-word FIFO in a RAM wrapper with heartbeat and single holding
-  registers, silence that only accepted words end, and lane events with their frame slots.
+  registers, silence that only accepted words end, lagging links that stop holding the watermark after
+  `SILENT_TIMEOUT`, and lane events with their frame slots.
 - Watermark merge: leaves with late tokens and clamps, a tree of 2-way nodes on 37-bit keys at one item
-  per cycle, and a root that checks lateness on the full key, tags frames and inserts the apply and close
-  markers behind their own watermarks.
+  per cycle, a root that checks lateness on the full key, tags frames and inserts the apply and close
+  markers behind their own watermarks, and an end of stream at a stop that drains the merge before the
+  last close.
 - Coincidence sorter: qualification, a prompt sliding window and a delayed sliding window fed by a delay
   line, the discard, all-pairs and highest-energy policies, the module-pair acceptance table, exact
-  outcome flags and a record queue that never stalls the stream.
-- Accountant: time base, frame sequencer with descriptors and rebinding, the two-step close, and
-  lane-fed, stream-fed and global counters in swept two-bank RAMs.
+  outcome flags, and a record queue that keeps or loses an arrival's pairs whole and never stalls the
+  stream for the host.
+- Accountant: time base, frame sequencer with descriptors and rebinding, the two-step close, a frame view
+  cut at the stop time, busy ticks filed by the local time of their own cycle, and lane-fed, stream-fed
+  and global counters in swept two-bank RAMs.
 - Frame statistics and record builder, and a decay corrector with two generated constant tables and one
   word-serial multiplier.
 - Output DMA with allocation and write pointers, 16-beat bursts that never cross 4 KB or the ring end, up
@@ -56,62 +60,106 @@ and the busy ticks of every stage. Pairs and frame records go to two host rings 
 
 ## Checks
 
-The test command is `make lint test elab`, which is what `.ci/run` runs. Other targets:
+The test command is `make lint elab formal coverage mutants test`. `.ci/run` runs these targets in this
+order and calls the runner of `make test` directly, so that its summary of every check ends the output.
+The other targets run outside CI.
 
 | Target | What it does | In CI |
 |---|---|---|
 | `make lint` | Verilator `-Wall` and slang on both builds, waivers in `rtl/lint_waivers.vlt` | yes |
 | `make test` | Every test in `dv/tests.txt`: unit testbenches, the top-level scenarios against the reference model, the register header check | yes |
 | `make elab` | Yosys reads both builds and fails on a latch, loop, undriven or multiply driven net | yes |
-| `make mutants` | Runs the 30 mutants of `dv/mutants/mutants.tsv` | no |
-| `make formal` | SymbiYosys proofs | no |
+| `make coverage` | Every test again with Verilator line and branch coverage, per build, at least 90% each, and the cover points of the test plan | yes |
+| `make formal` | SymbiYosys proofs from the repository root, every task, depths in `doc/formal.rst` | yes |
+| `make mutants` | The live rows of `dv/mutants/mutants.tsv`, each applied to a copy and run against its test | yes |
+| `make full-frames` | 1 ms frames at 8 Mcps on all 32 links of the large build, against the model | no |
 | `make model` | Murphi models (Debian package rumur) | no |
 | `make synth` | Synthesis and slow-corner timing on ASAP7 at 450 MHz | no |
+| `make pnr` | Layout of each unit through the stock flow, one at a time, each checked by `syn/check_pnr.py` (every net routed, no router DRC, no negative setup or hold slack at WC and BC) | no |
+| `make pnr-check` | Reads the reports of finished layouts again | no |
+| `make gate` | One top-level scenario (`regs_strobe`) on the synthesized small build in Icarus, from X | no |
+
+The large build has about 850,000 cells after synthesis and the small one 380,000, so layout is done
+unit by unit: ingress, decay, ctrl and dma at the large build, and merge, acct, frame_stats and sorter at
+a reduced size (4 links, 4-entry window, 16-entry delay line), all from `syn/config.mk` and
+`syn/constraint.sdc`.
 
 ## Measured results
 
-Figures are in cycles from simulation. Each names the target that measured it.
+Figures are in cycles from simulation unless a unit is given. Each names the target that measured it.
 
 | Figure | Target | Result |
 |---|---|---|
-| Decision latency, 8 links at 8 Mcps, bound `LATENESS` + `DELAY` + 64 = 1201 | `make test` (`poisson_basic_*`) | 683 cycles |
-| Decision latency, 32 links, reference scan | `make test` (`throughput_ref_*`) | 711 to 729 cycles |
-| Reference scan, 32 links, discard and highest energy, memory ready and stalling 10% | `make test` (`throughput_ref_*`) | no single or record lost |
+| Decision latency of every single, 8 links at 8 Mcps, bound `LATENESS` + `DELAY` + 64 = 1201 | `make test` (`poisson_basic_*`) | 735 to 770 cycles |
+| Decision latency of every single, 32 links, reference scan | `make test` (`throughput_ref_*`) | 784 to 839 cycles |
+| Decision latency, 1 ms frames at 8 Mcps on all 32 links of the large build, 4 frames | `make full-frames` | 880 cycles, 778,369 singles counted |
+| Reference scan, 32 links, every policy, memory ready and stalling 10% | `make test` (`throughput_ref_*`) | no single or record lost |
+| Busy ticks (silent, DMA stall, ASIC dead) per frame against the model | `make test` | exact in every scenario |
 | DMA list-mode throughput into a memory that accepts every beat | `make test` (`dma`) | 1.00 records per cycle |
 | Decay factor relative error against float64, 0 to 32 half-lives | `make test` (`decay`) | below 2^-23.17 |
 | Sorter throughput with every item a qualified single | `make test` (`sorter`) | about 0.75 items per cycle |
-| No pair both prompt and delayed, 4 links, 4-entry window | `make formal` | bounded, depth 19 |
+| Line and branch coverage, large build | `make coverage` | 96.3% of lines, 96.2% of branches (tree before the review fixes) |
+| Line and branch coverage, small build | `make coverage` | 97.6% of lines, 98.0% of branches (tree before the review fixes) |
+| Conservation, 4 links, 4-entry window (chain, sorter, merge, ingress) | `make formal` | bounded, depths 15, 14, 17, 16 |
+| Merge in key order, nothing lost or doubled, released within 18 cycles once W passes, 4 links | `make formal` | bounded, depth 20, 16-bit time base |
+| No pair both prompt and delayed, 4 links, 4-entry window | `make formal` | bounded, depth 18 |
+| Mutants | `make mutants` | 24 killed, 2 proved equivalent, 2 waived, 2 known survivors (M018, M031), 1 retired (M024) |
+| Worst setup slack after synthesis, slow corner, 450 MHz: small build whole, and every unit of the large build | `make synth` | +126 ps (frame_stats) to +1,087 ps, small build +317 ps |
+| Ingress layout (large build), after extraction | `make pnr` | routed, no DRC violation, setup +733 ps (WC) and +814 ps (BC), hold +17.3 ps (WC) and -7.7 ps (BC), first attempt |
+| Gate-level `regs_strobe` on the small build netlist, from X | `make gate` | passes, every control output known from the first edge out of reset |
 
 ## Known issues
 
-Each line is a missed target, a failing test or a feature not yet built.
+Each line is a missed target, a failing check, a weakness or a feature not yet built.
 
-1. Under the all-pairs policy the reference scan loses about one record in 2,000 in the sorter's record
-   queue, which takes four records per cycle (`throughput_ref_all`, `throughput_ref_all_ready`,
-   `apply_delay_decrease`, all listed as known-failing). The losses are counted exactly.
-2. The sorter sustains about 0.75 items per cycle when every item is a qualified single, because one
-   delayed window moves in per cycle. The reference scan (0.57 per cycle) is met.
-3. `silent_midframe` is known-failing: the silent ticks of the revived link in frame 1 are 1962 against
-   2101 to 2117 in the model. The cause is not yet found.
-4. A link whose words arrive in order but older than local time minus `LATENESS` keeps restarting its
-   silence timer and holds the watermark for every link (found by the Murphi model).
-5. At a stop, singles stamped at or after the stop time plus the close delay stay in the merge and are
-   counted nowhere.
-6. The decay factor assumes the frame start within 2^48 ticks (7.2 days) of `T_REF`, so 0 to 32
+1. Under `all` with the reset acceptance table (every pair accepted) at the reference load, clusters of
+   singles overrun the 26-pair arrival share of the record queue and some arrivals lose their records,
+   counted under `lost_buffer` (`throughput_ref_all_table`, known-failing). A share of about 56 pairs
+   would be needed, but arrivals waiting that long keep their window entries open and overrun the
+   32-entry window at the stress load. The reference scan with the ring acceptance table loses nothing.
+2. A word held by a detector across a stop and a time reload is taken first in the next run, extended far
+   ahead of local time, and becomes the link's order reference, so that link's singles count `order` for
+   up to seconds. No fix yet.
+3. At a stop, a drop or the dead ticks of a word taken more than 3 cycles before the stop and stamped 4 or
+   more ticks ahead of local time can count in a frame that is never written. Words taken in the last 3
+   cycles are cut correctly (`stop_edge_words`).
+4. The reset values of `LATENESS` (1024) and `SILENT_TIMEOUT` (4096) let a lagging link freeze W long
+   enough for healthy links at 8 Mcps to overflow. The specification states the FIFO budget, and the
+   scenarios use `SILENT_TIMEOUT` 1024. Heartbeats also take FIFO entries.
+5. The sorter sustains about 0.75 items per cycle when every item is a qualified single with uniform gaps
+   (about 0.67 expected with Poisson gaps), because the window stage moves one delayed window per cycle.
+   The reference scan (0.57 per cycle) is met, but the sorter refuses the merge often, so most singles of
+   every scenario see a sorter stall. Every single still meets the latency bound in the reference scan.
+6. The testbench asserts the latency bound per single only on singles whose links were timely and whose
+   sorter was ready, which is a small share of the singles. The checker's latency check covers every
+   single, stalls included. Ingress drops and late singles are counted but not timed. `stress_all_16ns`
+   reaches 1,921 cycles with the sorter stalled, outside the premise of the bound.
+7. FIFO-full and sorter stall ticks follow an exact rule of the specification, but no standing test
+   compares them with an independent count. A one-off per-cycle probe matched every frame of `overflow`
+   and `dma_backpressure_50`.
+8. `reset_first_cycle` has AXI4 bursts outstanding at its reset only because of its seed's DMA timing. A
+   change in DMA timing can move the write window and fail it without a design fault.
+9. The decay factor assumes the frame start within 2^48 ticks (7.2 days) of `T_REF`, so 0 to 32
    half-lives holds only for half-lives up to 5.4 h.
-7. The top-level testbench lowers `FRAME_LEN_MIN` to 20,000 ticks. Frames of 1 ms at full rate on the
-   large build were not simulated.
-8. The decision latency is measured by matching the k-th decision of a module with its k-th arrival,
-   which is a lower bound on the worst single.
-9. Not built yet: `make coverage`, `make pnr` and the gate-level test of the synthesized netlist.
-10. The conservation checks in simulation (`formal_sim`, `formal_sim_any_order`) are known-failing: the
-    check that every single of a frame is decided before its close marker leaves the sorter fires. The
-    conservation proof of `make formal` has not been run to a result.
-11. The merge proofs run on a narrowed copy of the package (`formal/merge/cbd_pkg_narrow.sv`, 16-bit
-    times), because no engine passed step 15 in five minutes at full width.
-12. Mutants: 9 of the 30 rows were run (`make mutants` on M001, M002, M003, M006, M011, M016, M017, M020,
-    M025). 7 were killed and 2 survived and still need a test: M001 (DMA ring full flag held clear) and
-    M006 (TREADY raised outside a run, not caught by `order_malformed`). The other 21 rows were not run,
-    and `make mutants` is not yet part of CI.
-13. Heartbeats take FIFO entries, so `SILENT_TIMEOUT` must be short enough (1,024 cycles at 8 Mcps) that
-    the other FIFOs do not fill while a quiet link is not yet silent.
+10. Every proof is bounded (depths in the formal proofs document) and none reaches a drained state. The
+    merge proofs run on a 16-bit time base (`CBD_NARROW_TIME` in `rtl/cbd_pkg.sv`), so at 56 bits the
+    merge is only simulated.
+11. Mutants: M018 (the apply marker one decision late, which no rule of the specification bounds) and
+    M031 (era step sign in `cbd_sorter_qual`) survive with no test or proof yet. They are listed as known
+    in `dv/mutants/waivers.tsv` and do not fail `make mutants`. M019 and M030 are proved equivalent with
+    Yosys equivalence checking (`dv/mutants/prove.py`), not eqy, which did not finish on these modules.
+    M005 and M027 are waived with their reasons. M024 was retired because its line left with the record
+    queue redesign, and M031 was drawn in its place.
+12. Layout: only the ingress has been laid out. It routes with no DRC violation and meets setup at both
+    corners, but misses hold at BC by 7.7 ps on the address pins of its FIFO macro (first attempt, before
+    `HOLD_SLACK_MARGIN`). @PNR2@ Decay was stopped in detailed routing after 90 minutes with 8,378 violations left in the first optimization pass, and ctrl, dma and the reduced
+    merge, acct, frame_stats and sorter have not been laid out. `make pnr` has not run as a whole.
+13. The large build as a whole has not been synthesized: abc passed 11 GB on this machine and was stopped.
+    Paths between units of the large build are timed only in the small build.
+14. The fakeram and fakeregfile macros have one library (0.7 V, 25 C), so macro timing is not checked at
+    either corner's own conditions.
+15. The gate-level test drives register accesses only, at about 2 cycles per second in Icarus.
+16. The Murphi pipeline model has neither lagging links nor the stop rule, and the watermark model counts
+    a far single at a stop only from the stop time.
+17. `make mutants`, `make coverage` and `make formal` bring `.ci/run` to about 50 minutes on an 8-core
+    machine under load, above the half-hour aim.
