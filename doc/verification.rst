@@ -532,7 +532,7 @@ place.
    * - ``dv/model/test_model.py``
      - 23 cases pass
    * - The tests of ``dv/tests.txt`` (``make test``)
-     - @TEST_RESULT@
+     - 68 pass. ``throughput_ref_all_table`` is known-failing (the record queue loses arrivals under ``all`` with every pair accepted)
    * - ``full_frames_large`` (``make full-frames``)
      - Passes: four frames (three closed by W and the truncated one), 778,369 singles counted, decision
        latency 880 cycles against the bound of 1201
