@@ -365,10 +365,12 @@ is timed correctly only on its standard-cell part.
 Layout results
 ~~~~~~~~~~~~~~
 
-The ingress layout below ran the flow of ``make pnr`` with the same config, SDC and unit list,
-before ``HOLD_SLACK_MARGIN`` was set. Its ``6_corners.rpt`` came from ``syn/corner_report.tcl`` run
-alone on the final layout, and ``make pnr-check`` read it. Slack is after extraction, in ps. Cells
-are standard cells without fill.
+The ingress was laid out twice. The first run used the flow of ``make pnr`` with the same config,
+SDC and unit list, before ``HOLD_SLACK_MARGIN`` was set, on the ingress before the lagging and stop
+cut logic. Its ``6_corners.rpt`` came from ``syn/corner_report.tcl`` run alone on the final layout,
+and ``make pnr-check`` read it. The second run is ``make pnr PNR_RUNS=ingress:cbd_link_ingress:large``
+on the final RTL, with the margin. Slack is after extraction, in ps. Cells are standard cells without
+fill.
 
 .. list-table::
    :header-rows: 1
@@ -396,8 +398,21 @@ are standard cells without fill.
      - 17.3
      - 814.2
      - -7.7
+   * - ingress, with the margin
+     - large
+     - 9,027
+     - 1
+     - 1,429
+     - 46%
+     - 0
+     - 709.5
+     - 59.2
+     - 802.5
+     - 10.6
 
-Ingress is routed with every net and no DRC violation and meets setup at both corners, but misses
+The second ingress layout passes ``syn/check_pnr.py``: every net routed, no DRC violation, and no
+negative setup or hold slack at either corner. It took 61 minutes on a loaded machine. The first one
+was routed with every net and no DRC violation and met setup at both corners, but missed
 hold at BC by up to 7.7 ps on 10 endpoints (-71 ps in total). Every one of them is an address pin
 of the FIFO macro (``u_fifo_ram.g_macro.g_tile[0].g_64x64.u_macro``, ``waddr_in`` and ``raddr_in``)
 driven straight from ``wr_ptr_r`` or ``rd_ptr_r``, against a library hold time of 50 ps. Hold was
@@ -406,8 +421,8 @@ which is what the 20 ps margin in ``syn/config.mk`` is for. The worst setup path
 runs from ``i_rst_n`` to ``o_tready``, through the input and output budgets. The layout took 74 minutes, 62 of them in
 detailed routing, on a machine loaded with other jobs.
 
-Decay (large) had not finished detailed routing when these results were taken, so it counts as
-failed. It got the 20 ps margin from global routing on, and after global routing its worst slack
+Decay (large) was stopped in detailed routing after 90 minutes, with 8,378 violations left in the first
+optimization pass, so it counts as failed. It got the 20 ps margin from global routing on, and after global routing its worst slack
 over both corners was 491.7 ps for setup and 20.0 ps for hold, with 21,156 instances. Ctrl, dma and
 the four units at the reduced size have not been laid out.
 

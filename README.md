@@ -105,7 +105,7 @@ Figures are in cycles from simulation unless a unit is given. Each names the tar
 | No pair both prompt and delayed, 4 links, 4-entry window | `make formal` | bounded, depth 18 |
 | Mutants | `make mutants` | 24 killed, 2 proved equivalent, 2 waived, 2 known survivors (M018, M031), 1 retired (M024) |
 | Worst setup slack after synthesis, slow corner, 450 MHz: small build whole, and every unit of the large build | `make synth` | +126 ps (frame_stats) to +1,087 ps, small build +317 ps |
-| Ingress layout (large build), after extraction | `make pnr` | routed, no DRC violation, setup +733 ps (WC) and +814 ps (BC), hold +17.3 ps (WC) and -7.7 ps (BC), first attempt |
+| Ingress layout (large build), after extraction, 9,027 cells | `make pnr` | passes: routed, no DRC violation, setup +709.5 ps (WC) and +802.5 ps (BC), hold +59.2 ps (WC) and +10.6 ps (BC) |
 | Gate-level `regs_strobe` on the small build netlist, from X | `make gate` | passes, every control output known from the first edge out of reset |
 
 ## Known issues
@@ -150,10 +150,11 @@ Each line is a missed target, a failing check, a weakness or a feature not yet b
     Yosys equivalence checking (`dv/mutants/prove.py`), not eqy, which did not finish on these modules.
     M005 and M027 are waived with their reasons. M024 was retired because its line left with the record
     queue redesign, and M031 was drawn in its place.
-12. Layout: only the ingress has been laid out. It routes with no DRC violation and meets setup at both
-    corners, but misses hold at BC by 7.7 ps on the address pins of its FIFO macro (first attempt, before
-    `HOLD_SLACK_MARGIN`). @PNR2@ Decay was stopped in detailed routing after 90 minutes with 8,378 violations left in the first optimization pass, and ctrl, dma and the reduced
-    merge, acct, frame_stats and sorter have not been laid out. `make pnr` has not run as a whole.
+12. Layout: only the ingress passes `make pnr` (routed, no DRC violation, no negative setup or hold
+    slack at WC and BC). Its first layout, before `HOLD_SLACK_MARGIN` = 20 ps, missed hold at BC by
+    7.7 ps on the address pins of its FIFO macro. Decay was stopped in detailed routing after 90 minutes
+    with 8,378 violations left in the first optimization pass. Ctrl, dma and the reduced merge, acct,
+    frame_stats and sorter have not been laid out, and `make pnr` has not run as a whole.
 13. The large build as a whole has not been synthesized: abc passed 11 GB on this machine and was stopped.
     Paths between units of the large build are timed only in the small build.
 14. The fakeram and fakeregfile macros have one library (0.7 V, 25 C), so macro timing is not checked at
