@@ -162,5 +162,9 @@ Each line is a missed target, a failing check, a weakness or a feature not yet b
 15. The gate-level test drives register accesses only, at about 2 cycles per second in Icarus.
 16. The Murphi pipeline model has neither lagging links nor the stop rule, and the watermark model counts
     a far single at a stop only from the stop time.
-17. `make mutants`, `make coverage` and `make formal` bring `.ci/run` to about 50 minutes on an 8-core
+17. `formal_sim` and `formal_sim_seed6` are known-failing: the conservation check in simulation fires
+    `a_outcomes_drained` with some random streams (seed 6, and the stream drawn in the coverage build),
+    while seed 1 passes in `make test`. The cause, design or harness, is not found. The bounded proofs of
+    `make formal` pass.
+18. `make mutants`, `make coverage` and `make formal` bring `.ci/run` to about 50 minutes on an 8-core
     machine under load, above the half-hour aim.
