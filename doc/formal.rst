@@ -273,6 +273,10 @@ frame 0.
    * - ``formal_sim_any_order``
      - in any order, so ``order`` and ``late`` are frequent
 
+With the link contract kept, the drained check ``a_outcomes_drained`` fires on some random streams
+(``+verilator+seed+6``, and the stream that the coverage build draws), so ``formal_sim`` and
+``formal_sim_seed6`` are known-failing. The cause, in the design or the harness, is not yet found.
+
 Every proof property also runs as a concurrent assertion in a test of ``make test``.
 
 .. list-table::
