@@ -98,8 +98,8 @@ Figures are in cycles from simulation unless a unit is given. Each names the tar
 | DMA list-mode throughput into a memory that accepts every beat | `make test` (`dma`) | 1.00 records per cycle |
 | Decay factor relative error against float64, 0 to 32 half-lives | `make test` (`decay`) | below 2^-23.17 |
 | Sorter throughput with every item a qualified single | `make test` (`sorter`) | about 0.75 items per cycle |
-| Line and branch coverage, large build | `make coverage` | 96.3% of lines, 96.2% of branches (tree before the review fixes) |
-| Line and branch coverage, small build | `make coverage` | 97.6% of lines, 98.0% of branches (tree before the review fixes) |
+| Line and branch coverage, large build | `make coverage` | 97.4% of lines, 97.3% of branches, every cover point hit |
+| Line and branch coverage, small build | `make coverage` | 98.4% of lines, 98.4% of branches, every cover point hit |
 | Conservation, 4 links, 4-entry window (chain, sorter, merge, ingress) | `make formal` | bounded, depths 15, 14, 17, 16 |
 | Merge in key order, nothing lost or doubled, released within 18 cycles once W passes, 4 links | `make formal` | bounded, depth 20, 16-bit time base |
 | No pair both prompt and delayed, 4 links, 4-entry window | `make formal` | bounded, depth 18 |
