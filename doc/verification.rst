@@ -590,20 +590,20 @@ Measured by ``make coverage``. The per-file figures are in the target's output.
      - Branches
      - Lowest files (lines, branches)
    * - large
-     - 22
-     - 2695 of 2799 (96.3%)
-     - 725 of 754 (96.2%)
-     - ``cbd_acct_sequencer`` 87.3%, 81.6%, ``cbd_acct_timebase`` 84.2%, ``cbd_merge_root`` 90.8%, 88.1%
+     - 24
+     - 2858 of 2933 (97.4%)
+     - 792 of 814 (97.3%)
+     - ``cbd_acct_sequencer`` 90.0%, 85.9%, ``cbd_acct_timebase`` 87.5% of lines
    * - small
-     - 47
-     - 2733 of 2799 (97.6%)
-     - 739 of 754 (98.0%)
-     - ``cbd_merge_root`` 92.8%, 92.9%, ``cbd_ctrl_regs`` 93.8% of lines
+     - 55
+     - 2887 of 2933 (98.4%)
+     - 801 of 814 (98.4%)
+     - ``cbd_ctrl_regs`` 93.8% of lines, ``cbd_acct_sequencer`` 98.1%, 95.7%
 
-All 16 cover points are hit. ``formal_sim`` and ``formal_sim_any_order`` stop on an assertion and leave
-no counts, and ``cbd_ram_macros`` is not counted because no build uses the macro RAMs. The large build is
-lower in the accountant because only the throughput and stress scenarios run on it, and none of them
-applies settings, arms or stops in the middle of a frame.
+All 18 cover points are hit. ``formal_sim`` and ``formal_sim_seed6`` are known-failing and leave no counts,
+and ``cbd_ram_macros`` is not counted because no build uses the macro RAMs. The large build is lower in
+the accountant because only the throughput and stress scenarios run on it, and none of them applies
+settings, arms or stops in the middle of a frame.
 
 Mutants
 -------
