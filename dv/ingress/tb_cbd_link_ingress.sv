@@ -282,13 +282,8 @@ module tb_cbd_link_ingress;
     $display("%-26s dead events %0d, drops %0d", "stop cut", deads.size(), drops.size());
   endtask
 
-  // A link that sends only epoch words after start must go silent, and once it has accepted a
-  // single its epoch words keep it awake.
-  task automatic epoch_only_case();
-    int unsigned silent_cycles;
-    int unsigned first_silent_cycles;
-    start_run();
-    scripted = 1'b1;
+  // One epoch word every 100 cycles for 3000 cycles, counting the silent cycles
+  task automatic epoch_words(output int unsigned silent_cycles);
     silent_cycles = 0;
     repeat (30) begin
       tvalid <= 1'b1;
@@ -300,6 +295,16 @@ module tb_cbd_link_ingress;
         if (silent) silent_cycles++;
       end
     end
+  endtask
+
+  // A link that sends only epoch words after start must go silent, and once it has accepted a
+  // single its epoch words keep it awake.
+  task automatic epoch_only_case();
+    int unsigned silent_cycles;
+    int unsigned first_silent_cycles;
+    start_run();
+    scripted = 1'b1;
+    epoch_words(silent_cycles);
     if (!silent || silent_cycles < 1500)
       fail($sformatf("epoch words alone kept the link awake (silent in %0d cycles)", silent_cycles
            ));
@@ -311,17 +316,7 @@ module tb_cbd_link_ingress;
     tvalid <= 1'b0;
     run_cycles(20);
     if (silent) fail("a single did not revive the link");
-    silent_cycles = 0;
-    repeat (30) begin
-      tvalid <= 1'b1;
-      tdata  <= epoch_now();
-      @(posedge clk);
-      tvalid <= 1'b0;
-      repeat (99) begin
-        @(posedge clk);
-        if (silent) silent_cycles++;
-      end
-    end
+    epoch_words(silent_cycles);
     if (silent_cycles != 0)
       fail($sformatf("link with a bound went silent between epoch words (%0d cycles)", silent_cycles
            ));

@@ -778,17 +778,19 @@ module tb_cbd_merge;
     return total;
   endfunction
 
-  // Stop the links and let the stop bound carry W past every single
-  task automatic drain(string name);
-    time_t stop_bound;
-    // A stop cancels an arm
+  // Stop the traffic and the model's arm, and return the bound W must pass
+  function automatic time_t begin_stop();
     traffic_on = 1'b0;
     armed_model = 1'b0;
     disarm_at = -1;
     stop_time_model = now;
     stopping_model = 1'b1;
-    stop_bound = to_units(now) + CLOSE_DELAY + TIME_W'(1);
     for (int link = 0; link < NUM_LINKS; link++) link_mode[link] = MODE_QUIET;
+    return to_units(now) + CLOSE_DELAY + TIME_W'(1);
+  endfunction
+
+  // Until every single is out and W has passed the stop bound, silencing links as they empty
+  task automatic wait_drained(string name, time_t stop_bound);
     while (pending_total() != 0 || time_before(wmark, stop_bound) || expected_out.size() != 0
            || expected_event.size() != 0) begin
       @(posedge clk);
@@ -801,6 +803,14 @@ module tb_cbd_merge;
         break;
       end
     end
+  endtask
+
+  // Stop the links and let the stop bound carry W past every single
+  task automatic drain(string name);
+    time_t stop_bound;
+    // A stop cancels an arm
+    stop_bound = begin_stop();
+    wait_drained(name, stop_bound);
     armed_model = 1'b0;
     stopping_model = 1'b0;
     run_started = 1'b0;
@@ -812,13 +822,7 @@ module tb_cbd_merge;
   // close point must be counted by the root before the last close marker.
   task automatic drain_last(string name);
     time_t stop_bound;
-    traffic_on = 1'b0;
-    armed_model = 1'b0;
-    disarm_at = -1;
-    stop_time_model = now;
-    stopping_model = 1'b1;
-    stop_bound = to_units(now) + CLOSE_DELAY + TIME_W'(1);
-    for (int link = 0; link < NUM_LINKS; link++) link_mode[link] = MODE_QUIET;
+    stop_bound = begin_stop();
     wait_cycles(6);
     if (closing_at >= 0 || advance_at >= 0 || rebind_until >= 0 || view_model.closing) begin
       fail($sformatf("%s: stop during a close or rebind", name));
@@ -830,18 +834,7 @@ module tb_cbd_merge;
     view_model.release_limit = stop_time_model + LAST_RELEASE_MARGIN;
     last_frame = 1'b1;
     view_model.last = 1'b1;
-    while (pending_total() != 0 || time_before(wmark, stop_bound) || expected_out.size() != 0
-           || expected_event.size() != 0) begin
-      @(posedge clk);
-      for (int link = 0; link < NUM_LINKS; link++) begin
-        if (link_queue[link].size() == 0) link_mode[link] = MODE_SILENT;
-      end
-      if (cycle - last_progress > PROGRESS_CYCLES) begin
-        fail($sformatf("%s: no progress, %0d singles pending, W %0h, stop bound %0h", name,
-                       pending_total(), wmark, stop_bound));
-        break;
-      end
-    end
+    wait_drained(name, stop_bound);
     wait_cycles(100);
     stopping_model = 1'b0;
     run_started = 1'b0;
