@@ -59,6 +59,19 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # The flow reports slack over both corners together, so we add one line per corner.
 export POST_FINAL_REPORT_TCL = $(CBD_ROOT)/syn/corner_report.tcl
 
+# Whole-block runs keep their units apart through synthesis, so abc maps one unit at a time. Flat,
+# abc passed 11 GB on the large build.
+ifeq ($(DESIGN_NAME),cbd_top)
+  export SYNTH_HIERARCHICAL ?= 1
+  export SYNTH_MINIMUM_KEEP_SIZE ?= 2000
+endif
+
+# The multiplier of decay is dense in XOR cells: at 40% the router began with 12,417 violations.
+ifeq ($(DESIGN_NAME),cbd_decay)
+  export CORE_UTILIZATION ?= 28
+  export PLACE_DENSITY ?= 0.45
+endif
+
 # Floorplan and placement
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.60
