@@ -22,12 +22,14 @@ endif
 export VERILOG_TOP_PARAMS = $(CBD_SIZES)
 
 # Sources
-CBD_PACKAGES = $(addprefix $(CBD_ROOT)/rtl/,cbd_pkg.sv cbd_merge_pkg.sv cbd_sorter_pkg.sv \
+# Every variable that runs a shell is expanded once. Make 4.4 expands an exported variable again for
+# each command it starts, its own shells included, which made the flow take minutes to start.
+CBD_PACKAGES := $(addprefix $(CBD_ROOT)/rtl/,cbd_pkg.sv cbd_merge_pkg.sv cbd_sorter_pkg.sv \
   cbd_decay_tables.sv)
-CBD_LISTED = $(addprefix $(CBD_ROOT)/,$(filter %.sv,$(shell sed 's|//.*||' \
+CBD_LISTED := $(addprefix $(CBD_ROOT)/,$(filter %.sv,$(shell sed 's|//.*||' \
   $(CBD_ROOT)/rtl/cbd_common.f)))
-CBD_UNITS = $(sort $(wildcard $(CBD_ROOT)/rtl/cbd_*.sv))
-export VERILOG_FILES = $(CBD_PACKAGES) $(filter-out $(CBD_PACKAGES),$(CBD_LISTED)) \
+CBD_UNITS := $(sort $(wildcard $(CBD_ROOT)/rtl/cbd_*.sv))
+export VERILOG_FILES := $(CBD_PACKAGES) $(filter-out $(CBD_PACKAGES),$(CBD_LISTED)) \
   $(filter-out $(CBD_PACKAGES) $(CBD_LISTED),$(CBD_UNITS))
 export SDC_FILE = $(CBD_ROOT)/syn/constraint.sdc
 
@@ -59,11 +61,16 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # The flow reports slack over both corners together, so we add one line per corner.
 export POST_FINAL_REPORT_TCL = $(CBD_ROOT)/syn/corner_report.tcl
 
-# Whole-block runs keep their units apart through synthesis, so abc maps one unit at a time. Flat,
-# abc passed 11 GB on the large build.
-ifeq ($(DESIGN_NAME),cbd_top)
-  export SYNTH_HIERARCHICAL ?= 1
-  export SYNTH_MINIMUM_KEEP_SIZE ?= 2000
+# The large build keeps its units apart through synthesis, so abc maps one unit at a time. Flat, abc
+# passed 11 GB. Only the unit tops are kept, because keeping every module above 2,000 cells cost the
+# small build 36% more cells and its sorter path 325 ps.
+CBD_UNIT_TOPS := cbd_merge$$cbd_top.u_merge cbd_sorter$$cbd_top.u_sorter cbd_acct$$cbd_top.u_acct \
+  cbd_frame_stats$$cbd_top.u_stats cbd_decay$$cbd_top.u_decay cbd_dma$$cbd_top.u_dma \
+  cbd_ctrl$$cbd_top.u_ctrl
+ifeq ($(DESIGN_NAME)-$(CBD_BUILD),cbd_top-large)
+  CBD_LINKS := 0 1 2 3 4 5 6 7 8 9 10 11 12 13 14 15 16 17 18 19 20 21 22 23 24 25 26 27 28 29 30 31
+  export SYNTH_KEEP_MODULES := $(CBD_UNIT_TOPS) \
+    $(foreach link,$(CBD_LINKS),cbd_link_ingress$$cbd_top.g_link[$(link)].u_ingress)
 endif
 
 # The multiplier of decay is dense in XOR cells: at 40% the router began with 12,417 violations.
@@ -81,5 +88,7 @@ export MACRO_PLACE_HALO = 2 2
 # BC on the address pins of its FIFO macro.
 export HOLD_SLACK_MARGIN ?= 20
 
-export NUM_CORES ?= $(shell nproc)
+ifndef NUM_CORES
+  export NUM_CORES := $(shell nproc)
+endif
 export TMPDIR = /tmp
