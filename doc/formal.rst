@@ -54,7 +54,12 @@ event lands in exactly one frame. Its bank must belong to a frame that the accou
 flush, and an event without the range bit must land in the frame of its single's own time.
 
 Drained means that the frame view has been running, that the sorter has taken an item whose watermark is
-later than every single plus ``WINDOW``, and that no link word has arrived, all for the last 32 cycles.
+later than every single plus ``WINDOW``, and that no link word has arrived, all for the last 128 cycles
+(``QUIET_CYCLES``). The wait must be long because W passing a window does not close it at once. The sorter
+does not close a window entry while an arrival record that names it is still in the record queue, which
+holds up to 32 pairs and sends one per cycle, and the singles ahead of the watermark can wait for such a
+close as well. With a 32-cycle wait, ``a_outcomes_drained`` fired on runs that filled the queue under
+``all`` although every outcome came a few cycles later. The sorter task uses the same wait.
 
 What the proofs drive
 ~~~~~~~~~~~~~~~~~~~~~
@@ -260,7 +265,11 @@ proofs into every ``cbd_merge`` it contains (``dv/formal_sim/cbd_merge_order_sva
 drained" half of (a) and the frame checks on the whole chain are checked as well. Local time starts near
 the 56-bit wrap or a 40-bit epoch edge in half of the runs, one run in five floods a single link until
 its FIFO overflows, and one in five puts B(1) just after the tail so that W jumps over the close point of
-frame 0.
+frame 0. One run in ten (a queue run) pairs every single under ``all`` with the widest window and every
+pair accepted, and ends each link on a heartbeat far ahead. W then passes every window while the record
+queue is full, so the sorter holds closes for it. Each test prints the longest time an outcome was still
+missing after W had passed and the links had gone quiet (44 cycles in ``formal_sim``), which must stay
+below the drained wait.
 
 .. list-table::
    :header-rows: 1
@@ -270,12 +279,10 @@ frame 0.
      - Link words
    * - ``formal_sim``
      - keep the link contract
+   * - ``formal_sim_seed6``, ``formal_sim_seed13``, ``formal_sim_seed35``
+     - keep the link contract, with other random streams (``+verilator+seed+N``)
    * - ``formal_sim_any_order``
      - in any order, so ``order`` and ``late`` are frequent
-
-With the link contract kept, the drained check ``a_outcomes_drained`` fires on some random streams
-(``+verilator+seed+6``, and the stream that the coverage build draws), so ``formal_sim`` and
-``formal_sim_seed6`` are known-failing. The cause, in the design or the harness, is not yet found.
 
 Every proof property also runs as a concurrent assertion in a test of ``make test``.
 

@@ -247,6 +247,17 @@ module tb_cbd_conservation;
           tick_t'(RUN_CYCLES - TAIL_CYCLES + RESET_CYCLES + draw_below(16)) - tick_t'(c_length[0]);
     end
 
+    // A queue run pairs every single under all in the widest window, so arrival records fill the
+    // record queue and the sorter holds the closes of the entries they name until they have left.
+    if (number % 10 == 3) begin
+      c_set.energy_low = '0;
+      c_set.energy_high = '1;
+      c_set.pileup_reject = 1'b0;
+      c_set.window = WINDOW_W'(WINDOW_MAX);
+      c_set.policy = POLICY_ALL;
+      c_accept = '1;
+    end
+
     s_set = acq_set_t'(draw64());
     s_set.energy_low = ENERGY_W'(draw_below(300));
     s_set.energy_high = s_set.energy_low + ENERGY_W'(draw_below(724));
@@ -285,6 +296,8 @@ module tb_cbd_conservation;
   logic [3:0] run_drained;
   int heartbeats_taken[NUM_LINKS];
   int chain_words[NUM_LINKS];
+  int decision_wait;
+  int decision_wait_max;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -323,6 +336,14 @@ module tb_cbd_conservation;
       if (u_sorter_stage.close_out) markers++;
       if (u_merge_stage.merge_event.valid) merge_lates++;
       if (u_ingress_stage.drop_out) ingress_drops++;
+
+      // Longest wait for outcomes after W passed every single and the links went quiet
+      decision_wait = int'(u_chain.passed_age_r < u_chain.word_age_r ? u_chain.passed_age_r :
+                                                                      u_chain.word_age_r);
+      if (u_chain.take == '0 && u_chain.outcomes_nxt != u_chain.accepted_nxt &&
+          decision_wait > decision_wait_max) begin
+        decision_wait_max = decision_wait;
+      end
     end
   end
 
@@ -355,6 +376,10 @@ module tb_cbd_conservation;
     for (int link = 0; link < NUM_LINKS; link++) rate[link] = 1 + draw_below(8);
     spread = 1 << (4 + draw_below(OFFSET_W - 4));
     burst_link = (number % 5 == 4) ? draw_below(NUM_LINKS) : -1;
+    if (number % 10 == 3) begin
+      for (int link = 0; link < NUM_LINKS; link++) rate[link] = 12;
+      spread = 16;
+    end
 
     for (int cycle = 0; cycle < RUN_CYCLES; cycle++) begin
       @(negedge clk);
@@ -388,6 +413,13 @@ module tb_cbd_conservation;
             endcase
           end
           if (chain_words[link] >= CHAIN_WORDS - 8) c_word_valid[link] = 1'b0;
+
+          // A queue run ends each link on a heartbeat far ahead, so that W passes every window
+          // while the record queue is still full
+          if (number % 10 == 3 && chain_words[link] == CHAIN_WORDS - 9) begin
+            c_word_kind[link]   = WORD_HEARTBEAT;
+            c_word_offset[link] = {1'b0, {(OFFSET_W - 1) {1'b1}}};
+          end
         end else begin
           c_word_valid[link]  = heartbeats_taken[link] == tail_heartbeats[link];
           c_word_kind[link]   = WORD_HEARTBEAT;
@@ -468,6 +500,7 @@ module tb_cbd_conservation;
     for (int counter = 0; counter < NUM_MODULE_COUNTERS; counter++) counted[counter] = 0;
     {chain_drained, sorter_drained, merge_drained, ingress_drained} = '0;
     {closes, advances, markers, range_outcomes, merge_lates, ingress_drops} = '0;
+    decision_wait_max = 0;
 
     for (int number = 0; number < RUNS; number++) begin
       run_once(number);
@@ -482,6 +515,8 @@ module tb_cbd_conservation;
     end
     $display("stages: sorter close markers %0d, merge late %0d, ingress order drops %0d", markers,
              merge_lates, ingress_drops);
+    $display("chain: outcomes came up to %0d cycles after W passed the last window",
+             decision_wait_max);
 
     // The checks only mean something if the runs reach them
     if (chain_drained < RUNS / 2 || sorter_drained < RUNS / 2 || merge_drained < RUNS / 2 ||

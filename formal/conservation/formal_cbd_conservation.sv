@@ -9,7 +9,7 @@ module formal_cbd_conservation
     parameter bit IN_ORDER = 1'b1,
     parameter int WORDS_MAX = 4,
     parameter int OFFSET_W = 18,
-    parameter int QUIET_CYCLES = 32,
+    parameter int QUIET_CYCLES = 128,
     parameter logic [FRAME_LEN_W-1:0] LENGTH_MIN = 40'd512,
     parameter int TICK_SPAN_W = 0,
     parameter bit FRAME_CHECKS = 1'b1
@@ -423,7 +423,10 @@ module formal_cbd_conservation
   end
 
   // Drained: the view is running and the sorter has taken a watermark past every single plus the
-  // window, both for at least QUIET_CYCLES cycles, and no link word has come since then.
+  // window, both for at least QUIET_CYCLES cycles, and no link word has come since then. The wait
+  // must be long because the sorter does not close a window entry while an arrival record that names
+  // it is still in the record queue (up to 32 pairs, one sent per cycle), and the items ahead of the
+  // watermark can wait for such closes too, so outcomes can come well over 32 cycles after W passed.
   time_t             latest_single_r;
   time_t             latest_single_nxt;
   logic              single_seen_r;

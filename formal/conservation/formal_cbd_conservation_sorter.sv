@@ -7,7 +7,7 @@ module formal_cbd_conservation_sorter
     parameter int DELAY_DEPTH = 8,
     parameter int SINGLES_MAX = 8,
     parameter int STEP_W = 11,
-    parameter int QUIET_CYCLES = 32,
+    parameter int QUIET_CYCLES = 128,
     parameter int TICK_SPAN_W = 0
 ) (
     input logic i_clk,
@@ -291,7 +291,7 @@ module formal_cbd_conservation_sorter
   end
 
   // Drained: the sorter took a watermark past every single plus the window QUIET_CYCLES ago, and no
-  // single has come since then
+  // single has come since then. The wait covers closes held for the record queue, as in the chain.
   time_t             latest_r;
   logic              sorter_wmark_seen_r;
   time_t             sorter_wmark_r;
