@@ -56,9 +56,8 @@ flush, and an event without the range bit must land in the frame of its single's
 Drained means that the frame view has been running, that the sorter has taken an item whose watermark is
 later than every single plus ``WINDOW``, and that no link word has arrived, all for the last 128 cycles
 (``QUIET_CYCLES``). The wait must be long because W passing a window does not close it at once. The sorter
-does not close a window entry while an arrival record that names it is still in the record queue, which
-holds up to 32 pairs and sends one per cycle, and the singles ahead of the watermark can wait for such a
-close as well. With a 32-cycle wait, ``a_outcomes_drained`` fired on runs that filled the queue under
+can hold a window close while pair records of that entry wait in the record queue, which sends one pair
+per cycle, and the singles ahead of the watermark can wait for such a close as well. With a 32-cycle wait, ``a_outcomes_drained`` fired on runs that filled the queue under
 ``all`` although every outcome came a few cycles later. The sorter task uses the same wait.
 
 What the proofs drive

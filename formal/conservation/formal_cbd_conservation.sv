@@ -424,9 +424,9 @@ module formal_cbd_conservation
 
   // Drained: the view is running and the sorter has taken a watermark past every single plus the
   // window, both for at least QUIET_CYCLES cycles, and no link word has come since then. The wait
-  // must be long because the sorter does not close a window entry while an arrival record that names
-  // it is still in the record queue (up to 32 pairs, one sent per cycle), and the items ahead of the
-  // watermark can wait for such closes too, so outcomes can come well over 32 cycles after W passed.
+  // must be long because the sorter can hold a window close while pair records of that entry wait in
+  // the record queue, which sends one pair per cycle, and the items ahead of the watermark can wait
+  // for such a close too. Outcomes then come well over 32 cycles after W passed.
   time_t             latest_single_r;
   time_t             latest_single_nxt;
   logic              single_seen_r;
