@@ -7,7 +7,14 @@ const
   LATENESS: 1;
   LEAD: 1;
   SILENT_TIMEOUT: 1;
-  CLAMP: 2;
+
+  -- W trails local time by up to LATENESS + SILENT_TIMEOUT + 1 ticks as a leaf sees it. CLAMP must
+  -- exceed that, as 2^31 units does at full scale, or a far single at a stop can lie before the stop.
+  CLAMP: 3;
+
+  -- The close delay is scaled to nothing, so that a single one tick ahead lies past the close point
+  CLOSE_DELAY: 0;
+
   FAULTY_SINGLES: 2;
   FAULTY_HEARTBEATS: 1;
   HEALTHY_SINGLES: 1;
@@ -92,6 +99,12 @@ begin
   return k / NUM_LINKS;
 end;
 
+-- Last key at or before the close point of the last frame
+function close_key(): key_t;
+begin
+  return key_of(stop_time + CLOSE_DELAY, NUM_LINKS - 1);
+end;
+
 function later(a: key_t; b: key_t): key_t;
 begin
   if a > b then
@@ -143,13 +156,10 @@ begin
   return link[i].fifo[0].time >= time_of(link[i].w_seen) + CLAMP;
 end;
 
--- At a stop, a far single is counted by the root as soon as the leaf has seen the current W. At
--- full scale every such single lies after the stop time, since W trails local time by far less than
--- the clamp. CLAMP is too small here for that to hold, so the time is checked instead.
+-- Once the last frame is set, a far single stops waiting and is counted in the last frame
 function stop_token(i: link_t): boolean;
 begin
-  return STOP_FAR_TOKEN & stopping & link[i].w_seen = w & head_far(i)
-    & link[i].fifo[0].time >= stop_time;
+  return STOP_FAR_TOKEN & stopping & head_far(i);
 end;
 
 function head_waits(i: link_t): boolean;
@@ -465,6 +475,7 @@ ruleset i: link_t do
   begin
     head := link[i].fifo[0];
     if stop_token(i) then
+      assert head.time >= stop_time "far single at a stop lies before the stop time";
       settle_range(i, head.seq);
     elsif head.kind = SINGLE then
       link[i].has_offer := true;
@@ -503,17 +514,22 @@ begin
   pick := smallest();
   o := root_view(pick);
 
+  -- In the last frame, a bound past the close point leaves W alone and a single past it is counted
   switch o.kind
   case DONE:
-    w := later(w, key_of(stop_time, 0));
+    w := later(w, key_of(stop_time + CLOSE_DELAY + 1, 0));
   case BOUND:
-    w := later(w, o.key);
+    if !stopping | o.key <= close_key() then
+      w := later(w, o.key);
+    end;
   case TOKEN:
     assert o.key <= w "late token keyed above the published watermark";
     settle(pick, o.seq, false);
   case ITEM:
     if o.key < w then
       settle(pick, o.seq, false);
+    elsif stopping & o.key > close_key() then
+      settle_range(pick, o.seq);
     else
       w := o.key;
       settle(pick, o.seq, true);
