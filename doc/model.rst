@@ -348,7 +348,9 @@ comes within the limit, and the merge does not drain. ``watermark_stop_far_wait`
 liveness failure.
 
 This case is the reason for the rule that a single too far ahead stops waiting once the last frame is set
-and is counted by the root. The ``stop_rerun`` test above covers it with its third single.
+and is counted by the root. The ``stop_rerun`` stimulus above asks for such a single as its third one.
+The description of that test in the verification document does not mention a single too far ahead, so
+that part may still be missing.
 
 Unclamped bounds leave the compare window
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
