@@ -77,8 +77,8 @@ cycle and ``S`` is ``FRAME_START`` of the current run, with ``u=`` adding time u
      - A run of qualified arrivals, each with a set number of accepted prompt partners, spaced by
        unqualified fillers so that each arrival comes as many stream items after the previous one as
        that one formed pairs, plus ``lead``
-   * - ``expect lossless|latency|run_total|accept_first|reset_outstanding|cover <counter>``,
-       ``expect timeout <s>``, ``episode``
+   * - ``expect lossless|latency|run_total|accept_first|busy_exact|cover <counter>``,
+       ``expect reset_outstanding <cycle>``, ``expect timeout <s>``, ``episode``
      - Directives for the checker, passed on as ``#@`` comment lines
 
 The testbench ignores ``#@`` lines and copies them to the sent stimulus. The checker reads them:
@@ -138,6 +138,39 @@ assertions require that TVALID never falls before the handshake, that TDATA is s
 high and TREADY low, that TVALID and TDATA are never X, and that TREADY is low in reset. A failed
 assertion fails the test. The register slave and the AXI4 master have their own monitors.
 
+Busy ticks
+~~~~~~~~~~
+
+FIFO-full and sorter stall ticks depend on how fast the merge and the sorter drain, so the model cannot
+predict them. The testbench (``cbd_busy_monitor``) counts them itself in every cycle out of reset, and the
+checker files each counted cycle under the local time of that cycle, exactly as it files DMA stall
+cycles. The frame windows, the cycles of the run and the open frames come from the model.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Ticks
+     - Counted from
+   * - FIFO-full
+     - The ports of the FIFO RAM wrapper of each link (``g_link[n].u_ingress.u_fifo_ram``). The
+       occupancy at the start of a cycle is the writes minus the reads before it, and a cycle that
+       starts at 64 is a tick. The monitor fails the test when a write or read enable does not hit the
+       next address in order, when a read finds the count at zero, or when a write would pass 64
+   * - Sorter stall
+     - ``u_merge.o_out_valid`` high and ``u_merge.i_out_ready`` low
+   * - DMA stall
+     - The bus monitor, as above
+
+Each count is written as spans of cycles and a total, and the spans must add up to the total. The
+checker compares every frame's counter with the cycles of the spans that fall in that frame's window.
+With ``busy_exact`` every counter must be decided to the tick, so a frame whose opening or closing
+bracket overlaps a busy cycle fails. ``overflow``, ``dma_backpressure_50``, ``stress_all_4ns`` and
+``throughput_ref_all`` carry it. The other scenarios compare against the bracket.
+
+We read the FIFO count at the RAM ports rather than take the ``fifo_full`` bit of the lane events,
+because that bit is the ingress's own decision and is what the accountant counts.
+
 Decision latency
 ~~~~~~~~~~~~~~~~
 
@@ -171,7 +204,7 @@ accountant and the stream from the merge to the sorter.
      - ``paired``, ``geometry``, ``multiple`` and ``unpaired``, in the order the prompt windows close,
        which is stream order
    * - ``g_link[n].u_ingress.o_lane`` and ``u_merge.o_event``
-     - Drops at the ingress and late singles
+     - Drops at the ingress and late singles, and the silent bit of each link
 
 A sorter event carries only the module, so the probe pairs it with the oldest single of that module that
 can take it. It follows ``ENERGY`` and ``PILEUP`` through start and the apply markers to know which singles
@@ -181,18 +214,33 @@ sorter takes the first item whose W passes the single's time plus its ``DELAY`` 
 when its delayed window is resolved. That cycle is seen at the sorter input, so the few cycles of the
 delayed close pipeline are not included.
 
-The bound only holds under its premise, so a single is measured only when no link was silent and every
-link's last single or heartbeat taken lay within ``LATENESS`` of local time (as the scenario expects
-it) over the whole time from its arrival to its decision. Other singles are counted as outside the
-premise and not asserted. A single during whose flight the sorter refused an item the merge offered is
-outside the premise as well ("the sorter ready"). We do not simply take the stall cycles off its latency,
-because the backlog behind a stall takes longer to clear than the stall itself. Such singles are
-reported on their own line of the log, with their largest latency with and without the stall cycles. Drops at the ingress and late singles carry no time, so they are matched to the oldest
-single of their link that has not reached the sorter and are counted but not measured. They only occur
-when some link breaks its contract or falls silent, which takes the single outside the premise anyway. Two limits remain. A
-``window_full`` single is taken to be the first qualified single of its module after the last port 0
-decision, which can swap it with another single of the same module. After a decrease of ``DELAY`` a
-single can wait behind an older one in the delayed check, which lengthens its measured latency.
+The bound promises a decision in time only with no link silent and the sorter ready, and we read both
+over the whole time from the single's arrival to its decision. "The sorter ready" means that the sorter
+took every item the merge offered in that time. A single is therefore asserted when, from its arrival to
+its decision, no link was silent, the sorter refused no offer, and every link that was not lagging had
+its last single or heartbeat within ``LATENESS`` of local time (as the scenario expects it).
+
+The last condition is not written in the bound, but no design can meet the bound without it. A link
+that goes quiet without going silent holds W at its last bound until it lags or falls silent, which can
+take ``SILENT_TIMEOUT`` cycles. In ``overflow`` a quiet link holds link 1's singles for about 1,300
+cycles while no link is silent and the sorter is ready, against a bound of 1,201. A lagging link offers
+the silent bound and holds W no longer, so the other links' singles are asserted again once it lags.
+The probe follows the lagging rule from the link ports and the ``SILENT_TIMEOUT`` writes, and takes the
+lag to start 8 cycles late, because the block follows the rule within 8 cycles.
+
+Singles behind a sorter stall are outside the bound, because the backlog behind a stall takes longer
+to clear than the stall itself, so taking the stall cycles off a single's latency would not be exact.
+They are reported on their own line of the log, with their largest latency with and without the stall
+cycles. A scenario with the ``latency`` directive requires the sorter to keep up, and there the probe
+asserts the bound on these singles too.
+
+Drops at the ingress and late singles carry no time, so they are matched to the oldest single of their
+link that has not reached the sorter and are counted but not measured. They only occur when some link
+breaks its contract or falls silent, which takes the single outside the premise anyway. Two limits
+remain. A ``window_full`` single is taken to be the first qualified single of its module after the last
+port 0 decision, which can swap it with another single of the same module. After a decrease of
+``DELAY`` a single can wait behind an older one in the delayed check, which lengthens its measured
+latency.
 
 How the model decides
 ---------------------
@@ -254,8 +302,11 @@ of the truncated frame before its ticks are counted.
 The directives of the stop, reset and long-frame scenarios work as follows. ``run_total`` requires items
 0 to 10 over every frame of a run to equal the singles that the link ports took in that run, counted
 from the stimulus and the refused words. ``accept_first`` requires every register access issued in the first cycle after a reset to be taken in
-that cycle, and ``reset_outstanding`` requires some reset to come with AXI4 bursts outstanding. Both read
-testbench output lines that are listed below with ``dma_stall``. ``timeout`` gives a long scenario more
+that cycle, and ``reset_outstanding <cycle>`` requires the reset that begins in that cycle to come with
+AXI4 bursts outstanding. The testbench holds every write response back for the 2000 cycles before that
+reset, so each burst whose address is taken in that time is still owed when the reset begins, and it fails
+the test if none is. The scenario therefore does not depend on when the DMA happens to write. Both
+directives read testbench output lines that are listed below with ``dma_stall``. ``timeout`` gives a long scenario more
 than the usual 600 s.
 
 .. list-table::
@@ -272,6 +323,14 @@ than the usual 600 s.
    * - ``reset_outstanding <cycle> <bursts>``
      - AXI4 bursts whose address was taken and whose response had not returned when a reset began,
        one line for every reset after the first
+   * - ``fifo_full <link> <first> <last>``, ``fifo_full_ticks <link> <ticks>``
+     - A run of cycles in which the link FIFO held 64 words at the start of the cycle, and the total
+       per link
+   * - ``sorter_stall <first> <last>``, ``sorter_stall_ticks <ticks>``
+     - A run of cycles in which the merge offered an item and the sorter did not take it, and the total
+   * - ``busy_exact``
+     - The scenario carries ``expect busy_exact``, so every FIFO-full and sorter stall counter must be
+       decided to the tick. The testbench takes this directive out of the sent stimulus
 
 The ``dma_stall`` lines must cover exactly the cycles of the bus monitor's ``dma_stall_ticks`` total, and a
 run with no stall has none. Without an ``axil_accept`` or ``reset_outstanding`` line the directive that
@@ -316,12 +375,13 @@ What is checked
    * - Decay factor
      - Relative error below 2^-22 against float64 on the same frame start, length, ``T_REF`` and R
    * - FIFO-full ticks
-     - Zero, except in ``overflow``, where they must lie between the fill of the FIFO and the unblocking
-       word plus 128 cycles, because when the FIFO fills depends on how much the merge holds
+     - Equal per frame and module to the testbench's own count of full cycles, filed like DMA stall
+       ticks. Zero in the model, except in ``overflow``, where they must also lie between the fill of
+       the FIFO and the unblocking word plus 128 cycles
    * - Silent ticks
      - Exact, except for the three brackets above
    * - Sorter stall ticks
-     - Not above the frame length only, because no port shows when the sorter refuses an item
+     - Equal per frame to the testbench's own count of refused offers, filed like DMA stall ticks
    * - DMA stall ticks
      - Exact per frame from the ``dma_stall`` lines, and zero with a memory that never stalls
    * - Singles of a run
@@ -390,8 +450,8 @@ Every scenario runs on the small build unless marked large.
    * - ``reset_midtraffic``
      - Reset while the detectors keep driving, a read in the first cycle after reset, a second run
    * - ``reset_first_cycle``
-     - Reset inside a DMA write window with the memory stalling 70% of cycles, so that bursts are
-       outstanding (the window moves with DMA timing and the seed), link words in the last
+     - Reset with bursts outstanding, forced by holding the write responses back for 2000 cycles
+       before it, with the memory stalling 70% of cycles, link words in the last
        cycle before, the first and last reset cycles and the first cycle after, reset values read from the
        first cycle after, a one-cycle reset followed at once by a write, and a second run
    * - ``stop_rerun``
@@ -487,7 +547,8 @@ the last frame and those past its close point never reach the sorter.
 These are checked by conservation only: list-mode records lost for the buffer, the ring or a bus error
 (found plus lost equals formed). The record queue rule decides which arrivals keep their pairs by the
 cycles in which the sorter takes them, which no port shows, so the model does not predict each loss.
-Sorter stall ticks are only bounded, and FIFO-full ticks only in ``overflow``.
+FIFO-full and sorter stall ticks are not predicted by the model. They are compared with the
+testbench's own per-cycle count, as described under busy ticks.
 
 Readings of the specification
 -----------------------------
@@ -511,8 +572,7 @@ the code. Scenarios avoid the cases where the readings would differ, except wher
 Not checked
 -----------
 
-The order of list-mode records, which the specification leaves free, the exact sorter stall ticks per
-frame and FIFO-full ticks outside ``overflow``, ``WR_PTR`` and ``RD_PTR`` values during a run, the ``DMA
+The order of list-mode records, which the specification leaves free, ``WR_PTR`` and ``RD_PTR`` values during a run, the ``DMA
 idle`` and ``frame closing`` status bits, the interrupt output's edges, a ring write while running with an
 idle DMA, and frames still open when the simulation ends. A stop before ``FRAME_START`` and a stop exactly
 on a boundary have no scenario.

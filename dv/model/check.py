@@ -27,6 +27,11 @@ class Observed:
         self.fr = []
         self.dma_stall = None
         self.dma_spans = []
+        self.busy_exact = False
+        self.full_ticks = {}
+        self.full_spans = defaultdict(list)
+        self.stall_ticks = None
+        self.stall_spans = []
         self.accepts = {}
         self.reset_outstanding = []
         self.reset_beats = []
@@ -66,6 +71,16 @@ class Observed:
             self.dma_stall = number(words[1])
         elif key == "dma_stall":
             self.dma_spans.append((number(words[1]), number(words[2])))
+        elif key == "busy_exact":
+            self.busy_exact = True
+        elif key == "fifo_full_ticks":
+            self.full_ticks[number(words[1])] = number(words[2])
+        elif key == "fifo_full":
+            self.full_spans[number(words[1])].append((number(words[2]), number(words[3])))
+        elif key == "sorter_stall_ticks":
+            self.stall_ticks = number(words[1])
+        elif key == "sorter_stall":
+            self.stall_spans.append((number(words[1]), number(words[2])))
         elif key == "axil_accept":
             self.accepts.setdefault(number(words[1]), []).append(
                 (number(words[2]), number(words[3])))
@@ -97,6 +112,8 @@ class Checker:
         self.observed = observed
         self.failures = list(observed.problems)
         self.info = []
+        self.busy_compared = Counter()
+        self.busy_total = Counter()
         self.matched = self._match_registers()
         responses = {index: entry[4] for index, entry in self.matched.items()}
         refused = {(cycle, link) for cycle, link, _, _ in observed.refused}
@@ -370,6 +387,9 @@ class Checker:
             span = f"{bounds[0]}" if bounds[0] == bounds[1] else f"{bounds[0]} to {bounds[1]}"
             label = cbd_model.OUTCOMES[item] if item < len(cbd_model.OUTCOMES) else item
             self.failures.append(f"{what} ({label}): {raw}, expected {span}")
+        if item == cbd_model.ITEM["fifo_full"]:
+            self._compare_busy(frame, raw, self.observed.full_spans.get(module, []),
+                               f"{what} (FIFO-full ticks)", "fifo_full")
         wanted = raw * mant if item in cbd_model.STAT_ITEMS and mant is not None else 0
         if corrected != wanted:
             self.failures.append(f"{what}: corrected {corrected}, expected {wanted}")
@@ -389,6 +409,26 @@ class Checker:
         raw = bits_of(value, 39, 0)
         if bounds is not None and not bounds[0] <= raw <= bounds[1]:
             self.failures.append(f"{what}: {raw}, expected {bounds[0]} to {bounds[1]}")
+        if item == 0:
+            self._compare_busy(frame, raw, self.observed.stall_spans, what, "sorter_stall")
+
+    def _compare_busy(self, frame, raw, spans, what, kind):
+        """FIFO-full or sorter stall ticks against the testbench's own count of busy cycles."""
+        if not self.observed.full_ticks or self.observed.stall_ticks is None:
+            return
+        cycles = [(first, last + 1) for first, last in spans]
+        result = self.model.result_of(frame)
+        low, high = self.model.busy_count(result, frame, cycles, cycles, self.end_tick)
+        self.busy_total[kind] += raw
+        if low == high:
+            self.busy_compared[kind] += 1
+        elif self.observed.busy_exact:
+            self.failures.append(f"{what}: {raw}, and the testbench count of {low} to {high} is "
+                                 "not decided to the tick")
+            return
+        if not low <= raw <= high:
+            span = f"{low}" if low == high else f"{low} to {high}"
+            self.failures.append(f"{what}: {raw}, the testbench counts {span}")
 
     # List-mode records and conservation
 
@@ -457,6 +497,30 @@ class Checker:
             self.failures.append(f"bus monitor counts {monitor} stall ticks with a memory that "
                                  "never stalls")
         self.info.append(f"DMA stall ticks: frames {stall}, bus monitor {monitor}")
+        self._busy_totals()
+
+    def _busy_totals(self):
+        observed = self.observed
+        if not observed.full_ticks or observed.stall_ticks is None:
+            if observed.busy_exact:
+                self.failures.append("busy_exact without fifo_full_ticks or sorter_stall_ticks lines")
+            return
+        totals = [(f"link {link} FIFO-full", observed.full_spans.get(link, []), ticks)
+                  for link, ticks in sorted(observed.full_ticks.items())]
+        totals.append(("sorter stall", observed.stall_spans, observed.stall_ticks))
+        for name, spans, ticks in totals:
+            spanned = sum(last + 1 - first for first, last in spans)
+            if spanned != ticks:
+                self.failures.append(f"{name} spans cover {spanned} cycles, the testbench counts "
+                                     f"{ticks}")
+        links = self.stim.links
+        self.info.append(
+            f"busy ticks against the testbench count: {self.busy_compared['fifo_full']} of "
+            f"{links * len(self.frame_pairs)} FIFO-full and {self.busy_compared['sorter_stall']} "
+            f"of {len(self.frame_pairs)} sorter stall counters exact, frames count "
+            f"{self.busy_total['fifo_full']} FIFO-full and {self.busy_total['sorter_stall']} "
+            f"sorter stall ticks, testbench {sum(observed.full_ticks.values())} and "
+            f"{observed.stall_ticks} in every cycle")
 
     def check_covers(self):
         """Counters the scenario exists to exercise must be nonzero somewhere."""

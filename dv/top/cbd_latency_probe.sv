@@ -28,7 +28,9 @@ module cbd_latency_probe
   localparam int CLOSE_PORT = 1;
   localparam logic [15:0] ADDR_CONTROL = 16'h010;
   localparam logic [15:0] ADDR_COMMAND = 16'h014;
+  localparam logic [15:0] ADDR_SILENT_TIMEOUT = 16'h034;
   localparam logic [15:0] ADDR_LATENESS = 16'h038;
+  localparam int LAG_MARGIN = 8;
   localparam logic [15:0] ADDR_ENERGY = 16'h200;
   localparam logic [15:0] ADDR_PILEUP = 16'h204;
   localparam logic [15:0] ADDR_WINDOW = 16'h208;
@@ -63,6 +65,7 @@ module cbd_latency_probe
     time_t  due;
     longint bound;
     longint stalls_before;
+    bit     refused        = 1'b0;
   endclass
 
   // Settings as the block takes them: start loads the shadow set, an apply marker the armed one
@@ -70,6 +73,7 @@ module cbd_latency_probe
   settings_t       armed = SETTINGS_RESET;
   settings_t       active = SETTINGS_RESET;
   int              lateness = 1024;
+  int              silent_timeout = 4096;
 
   cbd_tracked      by_key                  [logic       [MATCH_W-1:0]][$];
   cbd_tracked      by_link                 [NUM_LINKS]                [$];
@@ -78,12 +82,15 @@ module cbd_latency_probe
   int              qualify_cursor = 0;
   int              close_cursor = 0;
 
-  // Premise of the release bound: every link within LATENESS of local time and none silent
+  // Premise of the release bound: no link silent, and every link within LATENESS of local time
+  // unless it lags, because a lagging link offers the silent bound and no longer holds W
   longint          last_word_units         [NUM_LINKS];
   bit              link_heard              [NUM_LINKS];
   longint          disturbed = 0;
   longint unsigned silent_cycles = 0;
   longint unsigned lagging_cycles = 0;
+  longint          behind_run              [NUM_LINKS];
+  bit              lags                    [NUM_LINKS];
   longint unsigned stall_cycles = 0;
 
   // Results
@@ -91,6 +98,12 @@ module cbd_latency_probe
   longint          stalled_max = 0;
   longint          stalled_net_max = 0;
   longint unsigned stalled = 0;
+  longint unsigned stalled_taken = 0;
+  longint          stalled_taken_max = 0;
+  longint unsigned arrivals = 0;
+  longint unsigned asserted = 0;
+  bit              stalls_bounded = 1'b0;
+  bit              head_refused = 1'b0;
   int              latency_max_module = 0;
   longint          latency_max_cycle = 0;
   longint          bound_max = 0;
@@ -126,6 +139,7 @@ module cbd_latency_probe
       ADDR_WINDOW: shadow.window = int'(data[10:0]);
       ADDR_DELAY: shadow.delay = int'(data[14:0]);
       ADDR_LATENESS: lateness = int'(data[15:0]);
+      ADDR_SILENT_TIMEOUT: silent_timeout = int'(data[19:0]);
       ADDR_CONTROL: if (data[0]) active = shadow;
       ADDR_COMMAND: if (data[0]) armed = shadow;
       default: ;
@@ -149,7 +163,8 @@ module cbd_latency_probe
   endfunction
 
   // A sorter that refuses the merge's item is outside the premise too, and its backlog can take
-  // longer to clear than the stall itself, so such singles are only reported.
+  // longer to clear than the stall itself, so such singles are only reported, unless the
+  // scenario requires the sorter to keep up.
   function automatic void finish(cbd_tracked single);
     longint decided;
     longint latency;
@@ -167,17 +182,23 @@ module cbd_latency_probe
 
     if (net != latency) begin
       stalled++;
+      if (!single.refused) begin
+        stalled_taken++;
+        if (latency > stalled_taken_max) stalled_taken_max = latency;
+      end
       if (latency > stalled_max) stalled_max = latency;
       if (net > stalled_net_max) stalled_net_max = net;
-      return;
+      if (!stalls_bounded) return;
+    end else begin
+      measured++;
+      if (latency > latency_max) begin
+        latency_max = latency;
+        latency_max_module = single.module_index;
+        latency_max_cycle = decided;
+      end
     end
 
-    measured++;
-    if (latency > latency_max) begin
-      latency_max = latency;
-      latency_max_module = single.module_index;
-      latency_max_cycle = decided;
-    end
+    asserted++;
     if (single.bound > bound_max) bound_max = single.bound;
     if (latency > single.bound) begin
       violations++;
@@ -207,7 +228,7 @@ module cbd_latency_probe
     void'(by_link[link].pop_front());
   endfunction
 
-  function automatic void enter_sorter(single_t single);
+  function automatic void enter_sorter(single_t single, bit refused);
     logic       [MATCH_W-1:0] key;
     cbd_tracked               tracked;
     int                       pick;
@@ -242,6 +263,7 @@ module cbd_latency_probe
       unmatched++;
     end
     tracked.in_sorter = 1'b1;
+    tracked.refused = refused;
     tracked.qualified = qualifies(single);
     bound = lateness + (active.delay + UNITS_PER_TICK - 1) / UNITS_PER_TICK + 64;
     tracked.bound = longint'(bound);
@@ -310,14 +332,19 @@ module cbd_latency_probe
     delayed.delete();
     qualify_cursor = 0;
     close_cursor   = 0;
-    foreach (link_heard[link]) link_heard[link] = 1'b0;
+    foreach (link_heard[link]) begin
+      link_heard[link] = 1'b0;
+      behind_run[link] = 0;
+      lags[link] = 1'b0;
+    end
     shadow = SETTINGS_RESET;
     armed = SETTINGS_RESET;
     active = SETTINGS_RESET;
     lateness = 1024;
+    silent_timeout = 4096;
   endfunction
 
-  function automatic bit lagging(int link);
+  function automatic bit behind(int link);
     longint lag;
     if (!link_heard[link]) return 1'b1;
     lag = (local_time(i_cycle) * UNITS_PER_TICK - last_word_units[link]) &
@@ -335,12 +362,14 @@ module cbd_latency_probe
     end else begin
       // Arrivals
       for (int link = 0; link < NUM_LINKS; link++) begin
-        if (i_tvalid[link] && i_tready[link] && i_tdata[link][63:62] != WORD_EPOCH) begin
+        if (i_tvalid[link] && i_tready[link] &&
+            i_tdata[link][63:62] inside {WORD_SINGLE, WORD_HEARTBEAT}) begin
           last_word_units[link] = longint'(i_tdata[link][LINK_TIME_W-1:0]);
           link_heard[link] = 1'b1;
         end
         if (i_tvalid[link] && i_tready[link] && i_tdata[link][63:62] == WORD_SINGLE) begin
           tracked = new();
+          arrivals++;
           tracked.arrival = i_cycle;
           tracked.stalls_before = longint'(stall_cycles);
           tracked.module_index = link;
@@ -350,29 +379,41 @@ module cbd_latency_probe
         end
       end
 
-      // Premise
+      // Premise. We take a link to lag LAG_MARGIN cycles after the lagging rule says so, because
+      // the block follows the rule within that many cycles.
       begin
         bit silent;
-        bit behind;
-        silent = 1'b0;
-        behind = 1'b0;
+        bit holding;
+        silent  = 1'b0;
+        holding = 1'b0;
         for (int link = 0; link < NUM_LINKS; link++) begin
           while (by_link[link].size() != 0 &&
                  (by_link[link][0].in_sorter || by_link[link][0].has_outcome)) begin
             void'(by_link[link].pop_front());
           end
+          if (i_lane[link].silent || !behind(link)) begin
+            behind_run[link] = 0;
+            lags[link] = 1'b0;
+          end else begin
+            behind_run[link]++;
+            if (link_heard[link] && behind_run[link] > longint'(silent_timeout + LAG_MARGIN)) begin
+              lags[link] = 1'b1;
+            end
+          end
           silent |= i_lane[link].silent;
-          behind |= lagging(link);
+          holding |= behind(link) && !lags[link];
         end
         silent_cycles += 64'(silent);
-        lagging_cycles += 64'(behind);
+        lagging_cycles += 64'(holding);
         stall_cycles += 64'(i_item_valid && !i_item_ready);
-        if (silent || behind) disturbed = i_cycle;
+        if (silent || holding) disturbed = i_cycle;
       end
 
       // Into the sorter
+      if (i_item_valid && !i_item_ready) head_refused = 1'b1;
       if (i_item_valid && i_item_ready) begin
-        if (i_item.kind == ITEM_SINGLE) enter_sorter(i_item.single);
+        if (i_item.kind == ITEM_SINGLE) enter_sorter(i_item.single, head_refused);
+        head_refused = 1'b0;
         if (i_item.kind == ITEM_APPLY) active = armed;
         resolve_delayed(i_item.wmark);
       end

@@ -66,6 +66,11 @@ package cbd_stimulus_pkg;
     longint      timebase_cycle[$];
     longint      timebase_tick[$];
 
+    // Checker directives the testbench acts on
+    bit          busy_exact = 1'b0;
+    bit          latency_all = 1'b0;
+    longint      hold_reset[$];
+
     // Lines the model reads besides the words, in file order
     string       kept_lines[$];
     int unsigned errors = 0;
@@ -307,10 +312,35 @@ package cbd_stimulus_pkg;
       return ok;
     endfunction
 
+    // #@ busy_exact asks for the busy tick spans to be compared to the tick, which only the
+    // testbench and the checker read, so the line is not passed on to the model. A cycle after
+    // #@ reset_outstanding names a reset that must find bursts outstanding, and #@ latency
+    // holds singles behind a sorter stall to the release bound as well.
+    function bit parse_directive();
+      logic [63:0] value;
+      string       whole;
+
+      whole = line;
+      line = line.substr(2, line.len() - 1);
+      split();
+      if (token_count == 1 && token_is(0, "busy_exact")) begin
+        busy_exact = 1'b1;
+        return 1'b1;
+      end
+      kept_lines.push_back(whole);
+      if (token_count == 1 && token_is(0, "latency")) latency_all = 1'b1;
+      if (token_count == 2 && token_is(0, "reset_outstanding")) begin
+        if (!token_number(1, value)) return 1'b0;
+        hold_reset.push_back(longint'(value));
+      end
+      return 1'b1;
+    endfunction
+
     function bit parse_line();
       logic [63:0] value[2];
 
       if (token_count > TOKENS_MAX) return 1'b0;
+      if (line.len() >= 2 && line.substr(0, 1) == "#@") return parse_directive();
 
       // Words make up nearly all of a file, so they go first
       if (token_count == 4 && token_is(0, "word")) return parse_word();

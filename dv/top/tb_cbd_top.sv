@@ -18,6 +18,8 @@ module tb
   localparam longint END_MARGIN = 20_000;
   localparam longint ACCESS_TIMEOUT = 10_000;
   localparam longint CLAIM_AHEAD = 8;
+  localparam longint HOLD_CYCLES = 2000;
+  localparam int     FIFO_DEPTH = 64;
 
   // Registers the testbench follows for coverage
   localparam logic [15:0] ADDR_COMMAND = 16'h014;
@@ -76,6 +78,8 @@ module tb
   logic                       axi_wlast;
   logic                       axi_bvalid;
   logic                       axi_bready;
+  logic                       mem_bvalid;
+  logic                       mem_bready;
   logic [AXI_ID_W-1:0]        axi_bid;
   logic [1:0]                 axi_bresp;
 
@@ -284,8 +288,8 @@ module tb
     .i_wdata  (axi_wdata),
     .i_wstrb  (axi_wstrb),
     .i_wlast  (axi_wlast),
-    .o_bvalid (axi_bvalid),
-    .i_bready (axi_bready),
+    .o_bvalid (mem_bvalid),
+    .i_bready (mem_bready),
     .o_bid    (axi_bid),
     .o_bresp  (axi_bresp)
   );
@@ -354,6 +358,63 @@ module tb
     .i_bready (axi_bready),
     .i_bid    (axi_bid),
     .i_bresp  (axi_bresp)
+  );
+
+  // Write responses held back before a reset that must find bursts outstanding, so that every
+  // burst whose address is taken in that time is still owed when the reset comes
+  longint hold_reset[$];
+  bit     hold_b;
+
+  always_comb begin
+    hold_b = 1'b0;
+    foreach (hold_reset[index]) begin
+      if (cycle >= hold_reset[index] - HOLD_CYCLES && cycle < hold_reset[index]) hold_b = 1'b1;
+    end
+  end
+
+  assign axi_bvalid = mem_bvalid && !hold_b;
+  assign mem_bready = axi_bready && !hold_b;
+
+  always @(posedge clk) begin
+    foreach (hold_reset[index]) begin
+      if (cycle == hold_reset[index]) begin
+        if (u_axi_monitor.outstanding == 0) begin
+          error($sformatf("no AXI4 burst outstanding at the reset in %0d", cycle));
+        end else begin
+          $display("tb: %0d AXI4 bursts outstanding at the reset in %0d", u_axi_monitor.outstanding,
+                   cycle);
+        end
+      end
+    end
+  end
+
+  // FIFO-full and sorter stall ticks, from the link FIFO RAM ports and the merge to sorter
+  // handshake
+  logic [NUM_LINKS-1:0]                          fifo_write;
+  logic [NUM_LINKS-1:0][$clog2(FIFO_DEPTH)-1:0] fifo_write_addr;
+  logic [NUM_LINKS-1:0]                          fifo_read;
+  logic [NUM_LINKS-1:0][$clog2(FIFO_DEPTH)-1:0] fifo_read_addr;
+
+  for (genvar link = 0; link < NUM_LINKS; link++) begin : g_fifo
+    assign fifo_write[link] = dut.g_link[link].u_ingress.u_fifo_ram.i_wr_en;
+    assign fifo_write_addr[link] = dut.g_link[link].u_ingress.u_fifo_ram.i_wr_addr;
+    assign fifo_read[link] = dut.g_link[link].u_ingress.u_fifo_ram.i_rd_en;
+    assign fifo_read_addr[link] = dut.g_link[link].u_ingress.u_fifo_ram.i_rd_addr;
+  end
+
+  cbd_busy_monitor #(
+    .NUM_LINKS (NUM_LINKS),
+    .FIFO_DEPTH(FIFO_DEPTH)
+  ) u_busy (
+    .i_clk            (clk),
+    .i_rst_n          (rst_n),
+    .i_cycle          (cycle),
+    .i_fifo_write     (fifo_write),
+    .i_fifo_write_addr(fifo_write_addr),
+    .i_fifo_read      (fifo_read),
+    .i_fifo_read_addr (fifo_read_addr),
+    .i_offer_valid    (dut.u_merge.o_out_valid),
+    .i_offer_ready    (dut.u_merge.i_out_ready)
   );
 
   // Latency probe and coverage
@@ -430,10 +491,12 @@ module tb
     end_cycle = stimulus.end_cycle;
     u_latency.timebase_cycle = stimulus.timebase_cycle;
     u_latency.timebase_tick = stimulus.timebase_tick;
+    u_latency.stalls_bounded = stimulus.latency_all;
     reg_accesses = stimulus.reg_accesses;
     sync_cycles = stimulus.sync_cycles;
     reset_start = stimulus.reset_start;
     reset_length = stimulus.reset_length;
+    hold_reset = stimulus.hold_reset;
   endtask
 
   initial begin
@@ -638,6 +701,18 @@ module tb
                 u_axi_monitor.reset_bursts[index]);
     end
     foreach (irq_rises[index]) $fdisplay(file, "irq_rise %0d", irq_rises[index]);
+    if (stimulus.busy_exact) $fdisplay(file, "busy_exact");
+    for (int link = 0; link < NUM_LINKS; link++) begin
+      $fdisplay(file, "fifo_full_ticks %0d %0d", link, u_busy.full_ticks[link]);
+      foreach (u_busy.full_first[link][index]) begin
+        $fdisplay(file, "fifo_full %0d %0d %0d", link, u_busy.full_first[link][index],
+                  u_busy.full_last[link][index]);
+      end
+    end
+    $fdisplay(file, "sorter_stall_ticks %0d", u_busy.stall_ticks);
+    foreach (u_busy.stall_first[index]) begin
+      $fdisplay(file, "sorter_stall %0d %0d", u_busy.stall_first[index], u_busy.stall_last[index]);
+    end
     // Singles behind a sorter stall count here, so a latency scenario needs the sorter to keep up
     $fdisplay(file, "latency_max %0d", (u_latency.stalled_max > u_latency.latency_max) ?
               u_latency.stalled_max : u_latency.latency_max);
@@ -738,14 +813,21 @@ module tb
              "without the stall cycles");
     $display("tb: latency premise broken in %0d cycles with a link silent, %0d with a link %s",
              u_latency.silent_cycles, u_latency.lagging_cycles,
-             $sformatf("behind, sorter stalled in %0d cycles", u_latency.stall_cycles));
+             $sformatf("behind and not lagging, sorter stalled in %0d cycles",
+                       u_latency.stall_cycles));
+    $display("tb: latency of %0d of %0d singles taken asserted (%0.1f%%), %0d stalled ones %s",
+             u_latency.asserted, u_latency.arrivals,
+             100.0 * real'(u_latency.asserted) / real'((u_latency.arrivals > 0) ?
+                                                        u_latency.arrivals : 1),
+             u_latency.stalled_taken, $sformatf("taken at their first offer up to %0d cycles",
+                                                u_latency.stalled_taken_max));
     if (u_latency.unmatched != 0) begin
       $display("NOTE latency probe: %0d decisions or sorter entries matched no single",
                u_latency.unmatched);
     end
 
     errors += dut.u_axis_monitor.errors + u_axil_monitor.errors + u_axi_monitor.errors +
-              u_host.errors + u_mem.errors + u_latency.errors;
+              u_host.errors + u_mem.errors + u_latency.errors + u_busy.errors;
     if (errors == 0) $display("PASS %s", name);
     else $display("FAIL %s (%0d testbench errors)", name, errors);
     $finish;

@@ -13,5 +13,6 @@ dv/top/cbd_axis_monitor.sv
 dv/top/cbd_axil_monitor.sv
 dv/top/cbd_axi_monitor.sv
 dv/top/cbd_latency_probe.sv
+dv/top/cbd_busy_monitor.sv
 dv/top/cbd_top_coverage.sv
 dv/top/tb_cbd_top.sv
