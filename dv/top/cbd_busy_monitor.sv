@@ -8,6 +8,7 @@ module cbd_busy_monitor #(
   input logic                                          i_clk,
   input logic                                          i_rst_n,
   input longint                                        i_cycle,
+  input logic   [NUM_LINKS-1:0]                        i_start,
   input logic   [NUM_LINKS-1:0]                        i_fifo_write,
   input logic   [NUM_LINKS-1:0][$clog2(FIFO_DEPTH)-1:0] i_fifo_write_addr,
   input logic   [NUM_LINKS-1:0]                        i_fifo_read,
@@ -55,7 +56,8 @@ module cbd_busy_monitor #(
 
   // The FIFO is taken to be written and read in address order, one entry per enable, and every
   // enable is checked against that. The count before this cycle's enables is the occupancy at
-  // the start of the cycle, so a word written now counts from the next cycle.
+  // the start of the cycle, so a word written now counts from the next cycle. A start clears the
+  // FIFO, which must be empty by then because a stop drains it.
   always @(posedge i_clk) begin
     longint held;
 
@@ -66,6 +68,14 @@ module cbd_busy_monitor #(
       end
     end else begin
       for (int link = 0; link < NUM_LINKS; link++) begin
+        if (i_start[link]) begin
+          if (writes[link] != reads[link]) begin
+            error($sformatf("link %0d FIFO holds %0d words at a start", link,
+                            writes[link] - reads[link]));
+          end
+          writes[link] = 0;
+          reads[link] = 0;
+        end
         held = writes[link] - reads[link];
         if (held == longint'(FIFO_DEPTH)) begin
           extend(full_first[link], full_last[link], i_cycle);

@@ -390,12 +390,14 @@ module tb
 
   // FIFO-full and sorter stall ticks, from the link FIFO RAM ports and the merge to sorter
   // handshake
+  logic [NUM_LINKS-1:0]                          link_start;
   logic [NUM_LINKS-1:0]                          fifo_write;
   logic [NUM_LINKS-1:0][$clog2(FIFO_DEPTH)-1:0] fifo_write_addr;
   logic [NUM_LINKS-1:0]                          fifo_read;
   logic [NUM_LINKS-1:0][$clog2(FIFO_DEPTH)-1:0] fifo_read_addr;
 
   for (genvar link = 0; link < NUM_LINKS; link++) begin : g_fifo
+    assign link_start[link] = dut.g_link[link].u_ingress.i_start;
     assign fifo_write[link] = dut.g_link[link].u_ingress.u_fifo_ram.i_wr_en;
     assign fifo_write_addr[link] = dut.g_link[link].u_ingress.u_fifo_ram.i_wr_addr;
     assign fifo_read[link] = dut.g_link[link].u_ingress.u_fifo_ram.i_rd_en;
@@ -409,6 +411,7 @@ module tb
     .i_clk            (clk),
     .i_rst_n          (rst_n),
     .i_cycle          (cycle),
+    .i_start          (link_start),
     .i_fifo_write     (fifo_write),
     .i_fifo_write_addr(fifo_write_addr),
     .i_fifo_read      (fifo_read),
