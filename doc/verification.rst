@@ -180,10 +180,11 @@ module and timestamp, from the cycle its word is taken to the cycle its decision
 test on any single above the bound. Here ``LATENESS`` is the register value when the single reached the
 sorter and ``DELAY`` is the single's own setting rounded up to ticks. The log of every top-level test
 gives the largest latency, the module and cycle it came from, the bound, and how many singles were
-measured. The ``latency_max`` line of the ``.out`` file is the largest latency of every single whose links
-kept the premise, sorter stalls included, and the checker's ``latency`` directive compares it with the
-bound. The scenarios that carry it (``poisson_basic_*`` and ``throughput_ref_*``) therefore also require
-the sorter to keep up.
+measured, and the share of the singles taken that were asserted. The ``latency_max`` line of the
+``.out`` file is the largest latency of every single whose links kept the premise, sorter stalls
+included, and the checker's ``latency`` directive compares it with the bound. The scenarios that carry
+it (``poisson_basic_*`` and ``throughput_ref_*``) therefore also require the sorter to keep up, and
+the probe then asserts the bound on each of those singles as well.
 
 No port and no point named in the interface specification shows a single's outcome, because outcomes are
 only visible as counts in the frame records. We therefore observe the outcome event ports that feed the
@@ -395,7 +396,7 @@ What is checked
    * - Decision latency
      - At most ``LATENESS`` + ``DELAY`` (ticks, rounded up) + 64 cycles for every single the testbench
        measures under the premise, in every scenario. With ``latency`` the same for every single whose
-       links kept the premise, sorter stalls included
+       links kept the premise, sorter stalls included, both in the probe and in the checker
 
 Test list
 ---------
@@ -598,9 +599,22 @@ place.
        latency 880 cycles against the bound of 1201
    * - Decision latency of every single (``make test``, checker)
      - 735 to 770 cycles in ``poisson_basic_*``, 784 to 839 cycles in ``throughput_ref_*``, bound 1201
-   * - Decision latency, singles the testbench asserts (no link silent or behind, sorter ready)
-     - 549 to 728 cycles in ``poisson_basic_*``, bound 1201. In ``stress_all_*`` up to 1921 cycles
-       (1387 without the stall cycles) with the sorter stalled, outside the premise
+   * - Decision latency, singles the testbench asserts
+     - Every single in ``poisson_basic_*`` (735 to 770 cycles) and 99.8% to 100% of the singles in
+       ``throughput_ref_*`` (784 to 839 cycles), stalled singles included, bound 1201. Elsewhere only the
+       singles with the sorter ready, from none in ``overflow`` and under 0.1% in ``stress_all_*`` to
+       every single in the short directed scenarios
+   * - Decision latency with the sorter stalled, not asserted
+     - Up to 1959 cycles in ``stress_all_16ns`` (1403 without the stall cycles), 1600 in
+       ``stress_all_1ns`` and 1279 in ``stress_all_4ns``, outside the premise
+   * - FIFO-full and sorter stall ticks against the testbench's own count (``dv/run_tests.py`` on every
+       top-level scenario of ``make test``)
+     - Equal in every frame of every scenario. Decided to the tick everywhere except some sorter stall
+       counters of ``far_start`` and ``time_wrap``, whose time loads leave the local time bracketed.
+       ``overflow`` counts 3,720 FIFO-full ticks, and ``dma_backpressure_50``, ``stress_all_4ns`` and
+       ``throughput_ref_all`` count 2,514, 12,678 and 5,523 sorter stall ticks
+   * - ``reset_first_cycle``
+     - 4 bursts outstanding at the forced reset
    * - The AXI4-Stream checker against a copy of the detector that drops a refused word
      - ``reset_midtraffic`` fails on ``TVALID dropped before the handshake`` on links 3, 4 and 5
 
