@@ -156,7 +156,8 @@ cycles. The frame windows, the cycles of the run and the open frames come from t
      - The ports of the FIFO RAM wrapper of each link (``g_link[n].u_ingress.u_fifo_ram``). The
        occupancy at the start of a cycle is the writes minus the reads before it, and a cycle that
        starts at 64 is a tick. The monitor fails the test when a write or read enable does not hit the
-       next address in order, when a read finds the count at zero, or when a write would pass 64
+       next address in order, when a read finds the count at zero, when a write would pass 64, or
+       when the count is not zero at a start (the ingress ``i_start`` port), which clears the FIFO
    * - Sorter stall
      - ``u_merge.o_out_valid`` high and ``u_merge.i_out_ready`` low
    * - DMA stall
