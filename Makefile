@@ -163,7 +163,7 @@ pnr-check:
 	done; \
 	exit $$status
 
-# One top-level scenario on the synthesized small build in Icarus, outside CI
+# Netlist of the small build: reset from X in Icarus and singles in Verilator, outside CI
 GATE_ARGS ?=
 
 gate:

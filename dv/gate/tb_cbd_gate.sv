@@ -124,10 +124,13 @@ module tb_cbd_gate;
     end
   endtask
 
-  // Control outputs known from the first edge out of reset
+  // Control outputs known from the first edge out of reset. The AXI4 burst attributes are
+  // constants of the DMA, so they are checked in every cycle too.
   wire [NUM_LINKS+8:0] control = {link_tready, axil_awready, axil_wready, axil_bvalid,
                                   axil_arready, axil_rvalid, axi_awvalid, axi_wvalid, axi_bready,
                                   irq};
+  wire [AXI_ID_W+AXI_DATA_W/8+11:0] attributes = {axi_awid, axi_awsize, axi_awburst, axi_awcache,
+                                                  axi_awprot, axi_wstrb};
   reg signed [63:0] first_unknown = -1;
 
   always @(posedge clk) begin
@@ -139,8 +142,15 @@ module tb_cbd_gate;
                         axil_bvalid, axil_arready, axil_rvalid, axi_awvalid, axi_wvalid,
                         axi_bready, irq));
       end
+      if (^attributes === 1'bx) begin
+        if (first_unknown < 0) first_unknown = cycle;
+        error($sformatf("AXI4 attribute unknown: id %b size %b burst %b cache %b prot %b strb %h",
+                        axi_awid, axi_awsize, axi_awburst, axi_awcache, axi_awprot, axi_wstrb));
+      end
       if (axil_bvalid === 1'b1 && ^axil_bresp === 1'bx) error("BRESP unknown");
       if (axil_rvalid === 1'b1 && ^{axil_rdata, axil_rresp} === 1'bx) error("RDATA unknown");
+      if (axi_awvalid === 1'b1 && ^{axi_awaddr, axi_awlen} === 1'bx) error("AWADDR unknown");
+      if (axi_wvalid === 1'b1 && ^{axi_wdata, axi_wlast} === 1'bx) error("WDATA unknown");
       if (axi_awvalid === 1'b1 || axi_wvalid === 1'b1) error("DMA burst with no host memory");
     end
   end
