@@ -60,13 +60,10 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export POST_FINAL_REPORT_TCL = $(CBD_ROOT)/syn/corner_report.tcl
 
 # Whole-block runs keep their units apart through synthesis, so abc maps one unit at a time. Flat,
-# abc passed 11 GB on the large build. Kept apart, the pair record queue of the sorter is checked
-# at its full 32 x 181 bits, above the flow's limit of 4096 bits for an inferred memory. It is a
-# flop array by design, because every entry is read at once, so the limit is raised here.
+# abc passed 11 GB on the large build.
 ifeq ($(DESIGN_NAME),cbd_top)
   export SYNTH_HIERARCHICAL ?= 1
   export SYNTH_MINIMUM_KEEP_SIZE ?= 2000
-  export SYNTH_MEMORY_MAX_BITS ?= 8192
 endif
 
 # The multiplier of decay is dense in XOR cells: at 40% the router began with 12,417 violations.
