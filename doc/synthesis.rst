@@ -2,9 +2,10 @@ Synthesis and timing
 ====================
 
 We synthesize the block with the stock OpenROAD flow scripts on ASAP7 and time the netlist at the
-slow corner before placement. The small build goes through whole, at about 380,000 cells. The
-large build as a whole comes to about a million cells by the sum of its units and has not finished
-on our shared machine, so it is covered unit by unit, each unit alone with the large build's parameters. Every run uses
+slow corner before placement. The small build goes through whole, with its units kept apart as
+described below, and comes to about 517,000 cells. The large build as a whole comes to about a
+million cells by the sum of its units and has not finished on our shared machine, so it is covered
+unit by unit, each unit alone with the large build's parameters. Every run uses
 the same config (``syn/config.mk``) and constraints (``syn/constraint.sdc``). The same config drives
 the layouts of ``make pnr`` and the netlist of the small build is simulated by ``make gate``, both
 described further down.
@@ -30,8 +31,8 @@ machine stops on its own instead of starving the others.
    make synth SYNTH_RUNS=top_large:cbd_top:large SYNTH_JOBS=1 SYNTH_MEMORY_GB=14
 
 The last line is the whole large build, which we start alone and in the background. The small
-build spent 56 minutes in Yosys and peaked at 5.4 GB in abc, and the large build is more than twice
-its size.
+build takes about half an hour and stays below 2 GB, and the large build is more than twice its
+size.
 
 Each run starts from an empty folder ``build/synth/<name>/``. Its reports are in
 ``reports/asap7/<name>/base/`` below that folder.
@@ -79,6 +80,8 @@ Flow settings
      - 1
    * - ``ADDER_MAP_FILE``
      - empty
+   * - ``SYNTH_HIERARCHICAL``, ``SYNTH_MINIMUM_KEEP_SIZE``
+     - 1 and 2000, for ``cbd_top`` only
    * - ``MACRO_PLACE_HALO``, ``GDS_ALLOW_EMPTY``
      - ``2 2``, ``fake.*``
    * - ``HOLD_SLACK_MARGIN``
@@ -90,6 +93,16 @@ We map with the area script of abc. On frame statistics the speed script took 29
 time against 6.5 for the area script, and every run meets timing with the area script.
 ``make synth ABC_AREA=0`` selects the speed script. The file list is ``rtl/cbd_common.f`` followed
 by every other ``rtl/cbd_*.sv``, packages first.
+
+A run of ``cbd_top`` keeps every module instance of more than about 2000 gate equivalents as a
+module of its own, so abc maps one unit at a time. Flat, abc on the large build grew past 11 GB. The
+price is that no logic is optimized across a kept boundary. In the small build 58 modules are kept
+below the top, among them every link ingress, every merge leaf and node, the two sorter windows and
+the sorter statistics. Kept apart, the pair record queue of the sorter is checked by the flow at its
+full 32 x 181 bits (5,792), which is above the flow's limit of 4096 bits for an inferred memory, so
+the flow stops at that check. For the small-build run below we raised ``SYNTH_MEMORY_MAX_BITS`` to
+8192 for that run alone, which only changes the check. The config keeps the default, so a plain
+``make synth`` of ``top_small`` stops there.
 
 Constraints
 -----------
@@ -131,10 +144,13 @@ Results
 -------
 
 Every figure below was measured by ``make synth`` at the slow corner (SS, 0.63 V, 100 C) before
-placement, on the RTL of this revision. Every run meets timing. Slack is given
-overall and for paths between registers and macros only. The runs of ingress, decay, ctrl, dma,
-frame_stats, sorter and top_small were repeated on this RTL and gave the same figures to the last
-digit. Merge and acct were not repeated, and their rows come from the earlier run on the same RTL.
+placement, on the RTL of this revision. Every unit meets timing, and the small build misses it by
+8.2 ps (see below). Slack is given overall and for paths between registers and macros only. The
+runs of ingress, decay, ctrl, dma, frame_stats and sorter were repeated on this RTL and gave the
+same figures to the last digit. Merge and acct were not repeated, and their rows come from the
+earlier run on the same RTL. The top_small row comes from the hierarchical run of
+``SYNTH_MEMORY_MAX_BITS=8192 make synth SYNTH_RUNS=top_small:cbd_top:small SYNTH_JOBS=1
+SYNTH_MEMORY_GB=8``.
 
 .. list-table::
    :header-rows: 1
@@ -215,11 +231,11 @@ digit. Merge and acct were not repeated, and their rows come from the earlier ru
    * - top_small
      - ``cbd_top``
      - small
-     - 380,022
+     - 516,570
      - 12
-     - 55,553
-     - 317
-     - 317
+     - 70,687
+     - -8.2
+     - -8.2
 
 The worst paths run between these points. Flop names are given without the suffix Yosys adds.
 
@@ -255,12 +271,23 @@ The worst paths run between these points. Flop names are given without the suffi
      - ``i_dma_idle`` to ``u_regs.o_shadow_set[174]``
      - ``u_regs.wr_offset_r[5]`` to ``u_regs.o_shadow_accept[704]``
    * - top_small
-     - ``u_sorter.w_latched_r`` to ``u_sorter.u_stats.shares_r[48]``
+     - ``u_sorter.w_latched_r`` to ``u_sorter.u_stats.shares_r[117]``
      - the same
 
-The runs took 2 to 18 minutes each, six at a time on a shared machine with 8 cores. The sorter and
-the small build take longest. Alone on a loaded machine the small build took 62 minutes, 56 of
-them in Yosys, with a peak of 5.4 GB in abc.
+The unit runs took 2 to 18 minutes each, six at a time on a shared machine with 8 cores, and the
+sorter takes longest. The small build took 28 minutes alone on a loaded machine, 21 of them in Yosys
+with a peak of 1.7 GB.
+
+The small build fails timing. Its worst slack is -8.2 ps on 60 endpoints, all of them between
+registers. Every failing path starts at ``u_sorter.w_latched_r`` and ends at one of the
+``u_sorter.u_stats.shares_r`` flops (bits 53 to 62 and 117 to 126 among the 20 worst). The path
+leaves the sorter for the delayed window (``u_sorter.u_delayed``), comes back through a chain of OR4
+and OR5 gates in the sorter, and enters the statistics, so it crosses three kept boundaries.
+Synthesized flat on the same RTL, the small build had 380,022 cells, 55,553 um^2 and 317 ps of slack
+on the same start and end points, in 62 minutes with a peak of 5.4 GB in abc. Only the hierarchy
+differs between the two runs (the memory limit is a check and changes no logic), so the 36% more
+cells and the lost slack come from the kept boundaries. We have not relaxed the clock or added an
+exception for this path.
 
 The whole large build (``top_large``) has not finished. Run alone with ``SYNTH_MEMORY_GB=14``,
 Yosys got through generic synthesis and flop mapping in 21 minutes at 4.0 GB and then started abc
@@ -429,50 +456,113 @@ the four units at the reduced size have not been laid out.
 Gate-level simulation
 ---------------------
 
-``make gate`` runs one top-level scenario on the netlist of the small build that ``make synth``
-leaves in ``build/synth/top_small/results/asap7/top_small/base/1_2_yosys.v``. It simulates in
-Icarus with the ASAP7 RVT cell models of the platform and the macro models of
-``dv/common/asap7_macro_models.sv``. ``dv/gate/run_gate.py`` generates the stimulus as the
-top-level tests do, builds and runs ``dv/gate/tb_cbd_gate.sv``, and compares its output with the
-reference model through the same checker. It needs ``FLOW_HOME`` for the cell models.
+``make gate`` runs two checks, one after the other, on the netlist of the small build that
+``make synth`` leaves in ``build/synth/top_small/results/asap7/top_small/base/1_2_yosys.v``. Both
+simulate the ASAP7 RVT cell models of the platform and the macro models of
+``dv/common/asap7_macro_models.sv``, without delays, so ``FLOW_HOME`` must be set.
+``dv/gate/run_gate.py`` runs them, and ``make gate GATE_ARGS="--only reset"`` or
+``GATE_ARGS="--only singles"`` runs one. Each step stops after two hours and each process is
+capped at 10 GB (``--timeout``, ``--memory-gb``).
 
-Every flop of the netlist starts at X, and the testbench holds reset for 16 cycles. From the first
-edge out of reset it fails on any unknown control output (``o_link_tready``, the AXI4-Lite ready
-and valid outputs, ``o_axi_awvalid``, ``o_axi_wvalid``, ``o_axi_bready`` and ``o_irq``), on an
-unknown response, and on unknown read data while ``o_axil_rvalid`` is asserted.
+Reset from X
+~~~~~~~~~~~~
 
-The gate testbench is a small one of its own. Icarus cannot read the RTL testbench (classes,
-unpacked structs, concurrent assertions), and the netlist is flat, so the probes on the merge, the
-sorter and the ingress ports are gone. It drives register accesses only. A stimulus with link
-words, sync pulses or resets fails at load, and so does a scenario that sets either ring, because
-there is no host memory behind the AXI4 port. The netlist keeps the default ``FRAME_LEN_MIN`` of
-``cbd_top`` (450,000 ticks), so the runner hands that value to the model in place of the 20,000
-ticks of the RTL testbench.
-
-The scenario is ``regs_strobe`` unless another is named (``make gate GATE_ARGS=<name>``). It
-writes six registers with strobes other than all ones, which must all be refused with SLVERR, and
-then reads five registers, over 3,000 cycles. The result below was measured by ``make gate`` on
-the netlist of the small build from ``make synth`` (380,022 cells and 12 macros).
+Icarus is four-state, so every flop of the netlist starts at X. ``dv/gate/tb_cbd_gate.sv`` holds
+reset for 16 cycles and then plays a scenario of register accesses, ``regs_strobe`` unless
+``--reset-scenario`` names another. From the first edge out of reset it fails in any cycle in
+which one of these outputs is unknown:
 
 .. list-table::
    :header-rows: 1
-   :widths: 45 55
+   :widths: 60 40
 
-   * - Figure
+   * - Outputs
+     - Known
+   * - ``o_link_tready`` (all 8 links)
+     - in every cycle
+   * - ``o_axil_awready``, ``o_axil_wready``, ``o_axil_bvalid``, ``o_axil_arready``,
+       ``o_axil_rvalid``
+     - in every cycle
+   * - ``o_axi_awvalid``, ``o_axi_wvalid``, ``o_axi_bready``
+     - in every cycle
+   * - ``o_axi_awid``, ``o_axi_awsize``, ``o_axi_awburst``, ``o_axi_awcache``, ``o_axi_awprot``,
+       ``o_axi_wstrb`` (constants of the DMA)
+     - in every cycle
+   * - ``o_irq``
+     - in every cycle
+   * - ``o_axil_bresp``
+     - while ``o_axil_bvalid`` is asserted
+   * - ``o_axil_rdata``, ``o_axil_rresp``
+     - while ``o_axil_rvalid`` is asserted
+   * - ``o_axi_awaddr``, ``o_axi_awlen``
+     - while ``o_axi_awvalid`` is asserted
+   * - ``o_axi_wdata``, ``o_axi_wlast``
+     - while ``o_axi_wvalid`` is asserted
+
+This testbench is a small one of its own, because Icarus cannot read the top-level testbench
+(classes, queues of structs, concurrent assertions). It drives register accesses only. There is no
+host memory behind the AXI4 port, so any burst is an error. A stimulus with link words, sync pulses
+or resets fails at load, and one that sets either ring fails at the end. The responses and read
+values are compared with the reference model by ``dv/model/check.py``, and the runner hands the
+model the netlist's ``FRAME_LEN_MIN`` of 450,000 ticks in place of the 20,000 of the RTL testbench.
+
+Singles in Verilator
+~~~~~~~~~~~~~~~~~~~~
+
+Verilator 5.052 reads the UDP tables of the cell models and ignores their specify blocks, and a flop
+and an AO22 cell alone gave the outputs we expected. So the netlist can go under the top-level
+testbench ``dv/top/tb_cbd_top.sv`` as it is. The runner copies the netlist to
+``build/gate/verilator/`` with its top renamed to ``cbd_top_netlist``, and
+``dv/gate/cbd_top_gate.sv`` takes the name ``cbd_top`` and the parameters the testbench sets. It
+stops at time zero unless they are the small build with ``FRAME_LEN_MIN`` 450,000. The testbench
+also probes a few unit ports (ingress lanes, merge output and events, sorter events) for its latency
+probe and coverage. The netlist has them only as bit vectors under escaped instance names, so the
+shell ties them to zero, and the gate run measures neither decision latency nor coverage. Everything
+else is as in the RTL runs: the detector models, the host model on the AXI4 port, the protocol
+monitors, and ``dv/model/check.py`` on the words the netlist took.
+
+Verilator is two-state, and every flop starts from a random value (seed 1, as in the RTL runs). So
+this run checks that reset brings the netlist from a random state to a working one, and the Icarus
+run covers X.
+
+Every scenario in ``dv/tests/cases`` writes frames of 20,000 ticks, which the netlist refuses. The
+gate scenario ``gate_singles`` (``dv/gate/gate_singles.scn``) sets ``FRAME_LENGTH`` to 450,000 and
+enables links 0, 1, 4 and 5 (``LINK_ENABLE`` 0x33). Frame 0 starts at tick 2,932, Poisson singles
+and heartbeats run on the four links until the stop at cycle 9,500, and the stop truncates frame 0,
+which becomes the one frame written. The run ends at cycle 24,000, after the frame record has
+reached host memory. ``--rtl`` runs the same scenario on the RTL through the build of the top-level
+tests, which is how we know the scenario itself is right.
+
+Results
+~~~~~~~
+
+The netlist is the hierarchical one of the Results section above (516,570 cells and 12 macros).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Run
      - Result
-   * - ``regs_strobe`` against the reference model
-     - passes, every response and read value compared
-   * - Control outputs from the first edge out of reset
-     - every one known in every cycle
-   * - Cycles simulated
-     - 3,012
-   * - Icarus build
-     - 167 s, 4.0 GB
-   * - Simulation
-     - 1,374 s on a loaded machine, about 2 cycles per second
+   * - ``regs_strobe`` from X in Icarus
+     - Passes. Every output of the table above known in every cycle from the first edge out of
+       reset, 11 register accesses with every response and read value compared with the model,
+       3,012 cycles. Icarus build 102 s, simulation 945 s (3.2 cycles per second)
+   * - ``gate_singles`` on the RTL (``--rtl``)
+     - Passes. 24,040 cycles, 386 singles among 918 words taken, 21 list-mode records and one
+       frame of 160 records, 3 register reads, all compared with the model. RTL build 136 s,
+       simulation 0.9 s
+   * - ``gate_singles`` on the netlist in Verilator
+     - Not run. The Verilator build was stopped after 1,532 s, still in its front end at 5.2 GB
+       with no C++ written yet
 
-At that speed a scenario with link traffic (56,000 cycles or more) would take about seven hours, so
-the gate test is kept out of CI and out of ``dv/tests.txt``.
+The time goes into the front end of Verilator, and it grows a little faster than the cell count. On
+the loaded machine one module of 4,000 AND2 cells took 10 s to verilate and one of 8,000 took 24.5
+s. Flops cost more: 4,000 of them took 37 s with the UDP models and 13 s with the behavioural
+``dff.v`` of the platform. At these rates the 516,570 cells of the small build need well over an
+hour before the C++ compile starts. Icarus cannot stand in for it in the same day, because at 3.2
+cycles per second the 24,040 cycles of ``gate_singles`` would take more than two hours, and the
+Icarus testbench has no link drivers and no host memory.
 
 Not run
 -------
@@ -482,4 +572,5 @@ Not run
 - The large build as a whole to a netlist. It is covered unit by unit only, so paths between units
   of the large build are timed only in the small build.
 - Layout of merge, acct, frame_stats and sorter at the large size, and of either build whole.
-- Gate-level simulation with link traffic, DMA bursts or a reset in the middle of a run.
+- Gate-level simulation of a reset in the middle of a run, of DMA back-pressure or errors, of more
+  than one frame, and of the large build.

@@ -544,6 +544,20 @@ place.
    * - The AXI4-Stream checker against a copy of the detector that drops a refused word
      - ``reset_midtraffic`` fails on ``TVALID dropped before the handshake`` on links 3, 4 and 5
 
+Gate-level runs
+---------------
+
+``make gate`` runs the netlist of the small build, outside CI. Icarus starts every flop at X and
+plays ``regs_strobe`` through a small testbench of register accesses, failing on any unknown valid,
+ready, AXI4 control output or ``o_irq`` from the first edge out of reset. For traffic we set up the
+scenario ``gate_singles`` (``dv/gate/gate_singles.scn``) to run through the top-level testbench and
+the checker exactly as an RTL test, in Verilator with flops starting from random values. It moves
+386 singles on four links into list-mode records and one truncated frame of 450,000 ticks, because
+the netlist keeps the default ``FRAME_LEN_MIN`` and refuses the 20,000-tick frames of
+``dv/tests/cases``. It passes on the RTL, but Verilator has not yet finished building the netlist
+of 516,570 cells, so no traffic has run at gate level. The outputs checked, the run times and the
+results are in the synthesis document (Synthesis and timing, Gate-level simulation).
+
 Coverage
 --------
 
