@@ -557,10 +557,10 @@ The netlist is the hierarchical one of the Results section above (516,570 cells 
        with no C++ written yet
 
 The time goes into the front end of Verilator, and it grows a little faster than the cell count. On
-the loaded machine one module of 4,000 AND2 cells took 10 s to verilate and one of 8,000 took 24.5
-s. Flops cost more: 4,000 of them took 37 s with the UDP models and 13 s with the behavioural
-``dff.v`` of the platform. At these rates the 516,570 cells of the small build need well over an
-hour before the C++ compile starts. Hierarchical verilation (``--hierarchical`` with one
+the loaded machine one module of 4,000 AND2 cells took 10 s to verilate and one of 8,000 took
+24.5 s. Flops cost more, since 4,000 of them took 37 s with the UDP models and 13 s with the
+behavioural ``dff.v`` of the platform. At these rates the 516,570 cells of the small build need well
+over an hour before the C++ compile starts. Hierarchical verilation (``--hierarchical`` with one
 ``hier_block`` per netlist module) does not help on this machine, because every block verilates with
 the whole design loaded at about 3 GB. Four at a time left 4 GB free, so we stopped it after three
 minutes. Icarus cannot stand in for it in the same day, because at 3.2 cycles per second the 24,040
