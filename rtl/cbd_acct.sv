@@ -19,6 +19,8 @@ module cbd_acct
     input  logic  i_stop,
     input  tick_t i_stop_time,
     output logic  o_stopped,
+    output logic  o_stop_cut,
+    output logic  o_stop_bank,
 
     input  acq_set_t i_shadow_set,
     input  logic     i_armed,
@@ -55,14 +57,24 @@ module cbd_acct
   // EVENT_DRAIN_CYCLES, so the last event the drain must cover is exactly the last one flushed.
   localparam int DRAIN_CYCLES = EVENT_DRAIN_CYCLES - 1;
 
-  logic        active;
-  logic        flush;
-  logic        flush_bank;
-  logic        flush_done;
-  logic        release_banks;
-  logic        reading;
-  frame_view_t view;
-  logic        now_in_frame;
+  logic              active;
+  logic              flush;
+  logic              flush_bank;
+  logic              flush_done;
+  logic              release_banks;
+  logic              reading;
+  frame_view_t       view;
+  logic              now_in_frame;
+
+  // Stop bank
+  logic              stop_seen_r;
+  logic        [1:0] cut_pipe_r;
+  frame_view_t       stop_view_r;
+  frame_view_t       stop_view;
+  // Only the bank of the stop time is needed
+  /* verilator lint_off UNUSEDSIGNAL */
+  fslot_t            stop_slot;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   cbd_acct_timebase u_timebase (
       .i_clk          (i_clk),
@@ -136,7 +148,49 @@ module cbd_acct
 
   assign o_view = view;
 
+  // Stop bank
+  // Every link ingress files words at or after the stop time in the bank of the stop time, taken
+  // against the view of the stop cycle as the sequencer does when it cuts the view. We work it out
+  // once here with the view and the stop time held from the stop cycle, so the slot register keeps
+  // the bank and drives the links directly, two cycles after the stop as the cut.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_start) begin
+      stop_seen_r <= 1'b0;
+      cut_pipe_r  <= '0;
+    end else begin
+      if (i_stop) begin
+        stop_seen_r <= 1'b1;
+      end
+      cut_pipe_r <= {cut_pipe_r[0], i_stop || stop_seen_r};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_stop) begin
+      stop_view_r <= view;
+    end
+  end
+
+  assign stop_view = i_stop ? view : stop_view_r;
+
+  cbd_frame_slot u_stop_slot (
+      .i_clk (i_clk),
+      .i_time({i_stop_time, SUBTICK_W'(0)}),
+      .i_view(stop_view),
+      .o_slot(stop_slot)
+  );
+
+  assign o_stop_cut  = cut_pipe_r[1];
+  assign o_stop_bank = stop_slot.bank;
+
 `ifndef SYNTHESIS
+  a_stop_bank_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_start) o_stop_cut && $past(
+      o_stop_cut
+  ) |-> $stable(
+      o_stop_bank
+  ));
+
   a_read_after_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rd_en |-> reading);
 `endif

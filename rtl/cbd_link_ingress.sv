@@ -17,6 +17,8 @@ module cbd_link_ingress
     input  logic                         i_start,
     input  logic                         i_stop,
     input  tick_t                        i_stop_time,
+    input  logic                         i_stop_cut,
+    input  logic                         i_stop_bank,
     input  logic                         i_enable,
     input  tick_t                        i_now,
     input  logic        [  SILENT_W-1:0] i_silent_timeout,
@@ -49,6 +51,10 @@ module cbd_link_ingress
   // Bits 48:33 of the tick counter are the local epoch, and bits 32:31 the top of its low time
   localparam int NOW_EPOCH_LSB = LINK_TIME_W - SUBTICK_W;
   localparam int NOW_QUARTER_LSB = NOW_EPOCH_LSB - 2;
+
+  // A word this far ahead of local time would wait in its merge leaf, so we reject it here
+  localparam tick_t FAR_AHEAD = tick_t'(AHEAD_LIMIT >> SUBTICK_W);
+  localparam logic [DEAD_W-1:0] DEAD_MAX = '1;
 
   // Input register
   logic                            active;
@@ -114,21 +120,37 @@ module cbd_link_ingress
   fslot_t                          view_slot;
   fslot_t                          resolve_slot;
 
+  // Far ahead of local time
+  tick_t                           decode_far_r;
+  tick_t                           extended_far_r;
+  logic                            before_far;
+  logic                            unused_equal_far;
+  logic                            far_ahead;
+
   // Stop cut
-  logic                            stop_seen_r;
-  tick_t                           stop_time_r;
-  tick_t                           cut_time;
-  logic         [             1:0] cut_pipe_r;
   logic                            before_cut;
   logic                            unused_equal_cut;
-  // Only the bank of the stop time is needed
-  /* verilator lint_off UNUSEDSIGNAL */
-  fslot_t                          stop_slot;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic         [             1:0] stop_slot_wait_r;
-  logic                            stop_bank_r;
-  logic                            stop_bank;
   logic                            resolve_cut;
+
+  // Refile at the stop
+  logic                            before_local;
+  logic                            unused_equal_local;
+  logic                            file_ahead;
+  logic                            drop_nxt;
+  logic                            dead_nxt;
+  logic                            now_bank_r;
+  logic                            refile_clear;
+  logic                            refile_pending;
+  logic                            refile_keep;
+  logic                            refile_drop;
+  logic                            refile_dead;
+  logic         [     COUNT_W-1:0] refile_drops_r;
+  logic         [     COUNT_W-1:0] refile_drops_nxt;
+  logic         [     COUNT_W-1:0] refile_ticks_r;
+  logic         [     COUNT_W-1:0] refile_ticks_nxt;
+  logic         [      DEAD_W-1:0] refile_chunk;
+  logic                            refile_bank_r;
+  logic                            refile_bank_nxt;
 
   // Resolve
   word_kind_e                      resolve_kind;
@@ -281,6 +303,7 @@ module cbd_link_ingress
   always_ff @(posedge i_clk) begin
     decode_word_r <= in_word_r;
     decode_floor_r <= in_now_r - TICK_W'(i_lateness);
+    decode_far_r <= in_now_r + FAR_AHEAD;
     decode_near_down_r <= !near_diff[LINK_TIME_W] && near_diff[LINK_TIME_W-1];
     decode_near_up_r <= near_diff[LINK_TIME_W] && !near_diff[LINK_TIME_W-1];
     decode_epoch_ok_r <= in_kind == WORD_EPOCH && in_epoch_word.zero == '0 && epoch_in_range;
@@ -343,6 +366,7 @@ module cbd_link_ingress
     extended_time_r      <= decode_time;
     extended_malformed_r <= decode_malformed;
     extended_floor_r     <= decode_floor_r;
+    extended_far_r       <= decode_far_r;
     compare_word_r       <= extended_word_r;
     compare_time_r       <= extended_time_r;
     compare_malformed_r  <= extended_malformed_r;
@@ -409,75 +433,43 @@ module cbd_link_ingress
       .o_slot(view_slot)
   );
 
+  // Far ahead
+  cbd_time_cmp #(
+      .WIDTH(TICK_W)
+  ) u_compare_far (
+      .i_clk   (i_clk),
+      .i_en    (1'b1),
+      .i_a     (extended_time_r[TIME_W-1:SUBTICK_W]),
+      .i_b     (extended_far_r),
+      .o_before(before_far),
+      .o_equal (unused_equal_far)
+  );
+
+  assign far_ahead = !before_far;
+
   // Stop cut
   // The published view shows the stop only some cycles after the stop cycle. A drop or dead tick at
-  // or after the stop time must land in the last frame, so from the stop cycle on we compare every
-  // word against the stop time ourselves and take the bank of the stop time against the view of
-  // the stop cycle, as the accountant does when it cuts the view.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_start) begin
-      stop_seen_r <= 1'b0;
-    end else if (i_stop) begin
-      stop_seen_r <= 1'b1;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (i_stop) begin
-      stop_time_r <= i_stop_time;
-    end
-  end
-
-  assign cut_time = i_stop ? i_stop_time : stop_time_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_start) begin
-      cut_pipe_r <= '0;
-    end else begin
-      cut_pipe_r <= {cut_pipe_r[0], i_stop || stop_seen_r};
-    end
-  end
-
+  // or after the stop time must land in the last frame, so from the cut on (two cycles after the
+  // stop, when the accountant has the bank of the stop time) we compare every word against the
+  // stop time ourselves. The stop time is held by the control block until the next stop.
   cbd_time_cmp #(
       .WIDTH(TICK_W)
   ) u_compare_cut (
       .i_clk   (i_clk),
       .i_en    (1'b1),
       .i_a     (extended_time_r[TIME_W-1:SUBTICK_W]),
-      .i_b     (cut_time),
+      .i_b     (i_stop_time),
       .o_before(before_cut),
       .o_equal (unused_equal_cut)
   );
 
-  cbd_frame_slot u_stop_slot (
-      .i_clk (i_clk),
-      .i_time({i_stop_time, SUBTICK_W'(0)}),
-      .i_view(i_view),
-      .o_slot(stop_slot)
-  );
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_start) begin
-      stop_slot_wait_r <= '0;
-    end else begin
-      stop_slot_wait_r <= {stop_slot_wait_r[0], i_stop};
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (stop_slot_wait_r[1]) begin
-      stop_bank_r <= stop_slot.bank;
-    end
-  end
-
-  assign stop_bank   = stop_slot_wait_r[1] ? stop_slot.bank : stop_bank_r;
-  assign resolve_cut = cut_pipe_r[1] && !before_cut;
+  assign resolve_cut = i_stop_cut && !before_cut;
 
   always_comb begin
     resolve_slot = view_slot;
     if (resolve_cut) begin
       resolve_slot.range = 1'b1;
-      resolve_slot.bank  = stop_bank;
+      resolve_slot.bank  = i_stop_bank;
     end
   end
 
@@ -500,8 +492,8 @@ module cbd_link_ingress
     end
   end
 
-  assign in_order    = (resolve_single || resolve_heartbeat) && !order_before;
-  assign order_error = (resolve_single || resolve_heartbeat) && order_before;
+  assign in_order    = (resolve_single || resolve_heartbeat) && !order_before && !far_ahead;
+  assign order_error = (resolve_single || resolve_heartbeat) && (order_before || far_ahead);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_start) begin
@@ -803,8 +795,10 @@ module cbd_link_ingress
     end
   end
 
+  // After a stop the link stays busy until its refile is done, so its stream ends only then
   assign busy = in_valid_r || decode_valid_r || extended_valid_r || compare_valid_r ||
-      resolve_valid_r || held_any || count_r != '0 || read_pending_r || out_count != '0;
+      resolve_valid_r || held_any || count_r != '0 || read_pending_r || out_count != '0 ||
+      (refile_pending && !i_run);
 
   // Only a word accepted in time order revives a silent link, so a link whose words are all
   // rejected stays silent and never holds the merge. The leaf's silent bound keeps a margin for
@@ -860,6 +854,73 @@ module cbd_link_ingress
     end
   end
 
+  // Refile at the stop
+  // A drop or dead tick stamped ahead of local time can be filed in the open frame after the frame
+  // of local time, and a stop before local time gets there leaves that frame unwritten. We keep a
+  // tally of what was filed that way since the bank of local time last changed, and once the cut
+  // shows the stop bank is not that bank, we file the tally again as range in the last frame.
+  // The copies in the unwritten bank are never read.
+  cbd_time_cmp #(
+      .WIDTH(TICK_W)
+  ) u_compare_local (
+      .i_clk   (i_clk),
+      .i_en    (1'b1),
+      .i_a     (extended_time_r[TIME_W-1:SUBTICK_W]),
+      .i_b     (i_now),
+      .o_before(before_local),
+      .o_equal (unused_equal_local)
+  );
+
+  assign drop_nxt = (resolve_single && order_error) || overflow;
+  assign dead_nxt = resolve_heartbeat && in_order;
+  assign file_ahead = !resolve_cut && !before_local && resolve_slot.bank != i_view.now_bank;
+
+  // The now bank moves on after the stop, so it clears the tally only before the cut
+  assign refile_clear = !i_stop_cut && i_view.now_bank != now_bank_r;
+  assign refile_pending = refile_drops_r != '0 || refile_ticks_r != '0;
+  assign refile_keep = i_stop_cut && refile_bank_r != i_stop_bank;
+  assign refile_drop = refile_keep && refile_drops_r != '0 && !drop_nxt;
+  assign refile_dead = refile_keep && refile_ticks_r != '0 && !dead_nxt;
+  assign refile_chunk = (refile_ticks_r > COUNT_W'(DEAD_MAX)) ? DEAD_MAX :
+      refile_ticks_r[DEAD_W-1:0];
+
+  always_comb begin
+    refile_drops_nxt = refile_drops_r;
+    refile_ticks_nxt = refile_ticks_r;
+    refile_bank_nxt  = refile_bank_r;
+
+    if (refile_clear || (i_stop_cut && !refile_keep)) begin
+      refile_drops_nxt = '0;
+      refile_ticks_nxt = '0;
+    end else if (refile_keep) begin
+      refile_drops_nxt = refile_drops_r - COUNT_W'(refile_drop);
+      refile_ticks_nxt = refile_ticks_r - (refile_dead ? COUNT_W'(refile_chunk) : '0);
+    end
+
+    if (drop_nxt && file_ahead) begin
+      refile_drops_nxt = refile_drops_nxt + 1'b1;
+      refile_bank_nxt  = resolve_slot.bank;
+    end
+    if (dead_nxt && file_ahead) begin
+      refile_ticks_nxt = refile_ticks_nxt + COUNT_W'(resolve_word_r[LINK_TIME_W+:DEAD_W]);
+      refile_bank_nxt  = resolve_slot.bank;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_start) begin
+      now_bank_r     <= 1'b0;
+      refile_drops_r <= '0;
+      refile_ticks_r <= '0;
+      refile_bank_r  <= 1'b0;
+    end else begin
+      now_bank_r     <= i_view.now_bank;
+      refile_drops_r <= refile_drops_nxt;
+      refile_ticks_r <= refile_ticks_nxt;
+      refile_bank_r  <= refile_bank_nxt;
+    end
+  end
+
   // Lane events
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_start) begin
@@ -867,8 +928,8 @@ module cbd_link_ingress
       dead_valid_r <= 1'b0;
       malformed_r  <= 1'b0;
     end else begin
-      drop_valid_r <= (resolve_single && order_error) || overflow;
-      dead_valid_r <= resolve_heartbeat && in_order;
+      drop_valid_r <= drop_nxt || refile_drop;
+      dead_valid_r <= dead_nxt || refile_dead;
       malformed_r <= (resolve_valid_r && resolve_malformed_r) || (resolve_heartbeat && order_error);
     end
   end
@@ -878,6 +939,14 @@ module cbd_link_ingress
     drop_slot_r    <= resolve_slot;
     dead_ticks_r   <= resolve_word_r[LINK_TIME_W+:DEAD_W];
     dead_slot_r    <= resolve_slot;
+    if (refile_drop) begin
+      drop_outcome_r <= CNT_ORDER;
+      drop_slot_r    <= '{range: 1'b1, bank: i_stop_bank};
+    end
+    if (refile_dead) begin
+      dead_ticks_r <= refile_chunk;
+      dead_slot_r  <= '{range: 1'b1, bank: i_stop_bank};
+    end
   end
 
   always_comb begin
@@ -956,6 +1025,19 @@ module cbd_link_ingress
 
   a_one_drop_cause :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(order_error && overflow));
+
+  // Words resolved after the cut are either cut or before the stop time, so the tally is closed
+  a_no_refile_after_cut :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_start)
+      i_stop_cut |-> !((drop_nxt || dead_nxt) && file_ahead));
+
+  a_refile_no_wrap :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_start)
+      !(refile_drops_r == '1 && drop_nxt && file_ahead));
+
+  a_refile_only_stopped :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_start)
+      refile_drop || refile_dead |-> !i_run);
 
   a_item_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_start)

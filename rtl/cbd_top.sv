@@ -90,6 +90,8 @@ module cbd_top
   frame_view_t                       view;
   logic                              bind_done;
   logic                              stopped;
+  logic                              stop_cut;
+  logic                              stop_bank;
   logic                              frame_ready;
   frame_desc_t                       frame_desc;
   logic                              acct_rd_valid;
@@ -237,6 +239,8 @@ module cbd_top
     .i_stop          (stop),
     .i_stop_time     (stop_time),
     .o_stopped       (stopped),
+    .o_stop_cut      (stop_cut),
+    .o_stop_bank     (stop_bank),
     .i_shadow_set    (shadow_set),
     .i_armed         (armed),
     .i_apply_time    (apply_time),
@@ -278,6 +282,8 @@ module cbd_top
       .i_start         (start),
       .i_stop          (stop),
       .i_stop_time     (stop_time),
+      .i_stop_cut      (stop_cut),
+      .i_stop_bank     (stop_bank),
       .i_enable        (link_enable[link]),
       .i_now           (now),
       .i_silent_timeout(direct.silent_timeout),

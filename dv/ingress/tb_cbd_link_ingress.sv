@@ -24,6 +24,9 @@ module tb_cbd_link_ingress;
   logic               start = 1'b0;
   logic               stop = 1'b0;
   tick_t              stop_time = '0;
+  logic               stop_cut;
+  logic               stop_bank = 1'b0;
+  logic        [ 1:0] stop_wait = '0;
   logic               enable = 1'b1;
   frame_view_t        view = '0;
   tick_t              now = NOW_START;
@@ -46,6 +49,8 @@ module tb_cbd_link_ingress;
       .i_start         (start),
       .i_stop          (stop),
       .i_stop_time     (stop_time),
+      .i_stop_cut      (stop_cut),
+      .i_stop_bank     (stop_bank),
       .i_enable        (enable),
       .i_now           (now),
       .i_silent_timeout(SILENT_W'(1024)),
@@ -67,6 +72,13 @@ module tb_cbd_link_ingress;
   bit              scripted = 1'b0;
   lane_event_t     drops               [$];
   lane_event_t     deads               [$];
+
+  longint unsigned scripted_out = 0;
+  longint unsigned malformed_seen = 0;
+
+  // A time reload while stopped
+  bit              time_load = 1'b0;
+  tick_t           time_set = '0;
 
   // Singles taken and not yet seen at the output
   single_t         expected            [$];
@@ -136,6 +148,9 @@ module tb_cbd_link_ingress;
       offered_refused++;
     end
 
+    if (rst_n && item_valid && item_ready && scripted && item.is_single) scripted_out++;
+    if (rst_n && malformed && scripted) malformed_seen++;
+
     if (rst_n && item_valid && item_ready && !scripted) begin
       if (!item.is_single) begin
         fail("bound item from a link that sent no heartbeat");
@@ -154,9 +169,18 @@ module tb_cbd_link_ingress;
       fail("drop or malformed word from an in-order single");
   end
 
+  // The accountant raises the cut two cycles after the stop and holds it until the next start
+  always @(posedge clk) begin
+    if (!rst_n || start) stop_wait <= '0;
+    else stop_wait <= {stop_wait[0], stop || stop_wait[0]};
+  end
+
+  assign stop_cut = stop_wait[1];
+
   // Drivers
   always @(posedge clk) begin
-    now <= now + 1'b1;
+    now <= time_load ? time_set : now + 1'b1;
+    time_load = 1'b0;
     item_ready <= $urandom_range(99) < ready_percent;
     if (scripted) begin
     end else if ($urandom_range(99) < valid_percent) begin
@@ -258,6 +282,7 @@ module tb_cbd_link_ingress;
     run       <= 1'b0;
     stop      <= 1'b1;
     stop_time <= stop_tick;
+    stop_bank <= 1'b1;
     @(posedge clk);
     stop <= 1'b0;
     run_cycles(DRAIN_CYCLES);
@@ -280,6 +305,169 @@ module tb_cbd_link_ingress;
                  '{range: 1'b0, bank: 1'b1});
     end
     $display("%-26s dead events %0d, drops %0d", "stop cut", deads.size(), drops.size());
+  endtask
+
+  function automatic tick_t stop_at_next_cycle();
+    return now + 1'b1;
+  endfunction
+
+  task automatic stop_now(logic bank);
+    tvalid    <= 1'b0;
+    run       <= 1'b0;
+    stop      <= 1'b1;
+    stop_time <= stop_at_next_cycle();
+    stop_bank <= bank;
+    @(posedge clk);
+    stop <= 1'b0;
+    run_cycles(DRAIN_CYCLES);
+  endtask
+
+  function automatic frame_view_t view_of(int unsigned index, tick_t start_tick, tick_t mid,
+                                          tick_t stop_tick, logic now_bank);
+    frame_view_t frame_view;
+    frame_view               = '0;
+    frame_view.running       = 1'b1;
+    frame_view.index         = FRAME_IDX_W'(index);
+    frame_view.start         = start_tick;
+    frame_view.mid           = mid;
+    frame_view.stop          = stop_tick;
+    frame_view.release_limit = stop_tick;
+    frame_view.now_bank      = now_bank;
+    return frame_view;
+  endfunction
+
+  task automatic start_scripted();
+    start_run();
+    scripted = 1'b1;
+    drops.delete();
+    deads.delete();
+    scripted_out   = 0;
+    malformed_seen = 0;
+  endtask
+
+  // Local time in frame 3 (bank 1) and words stamped in frame 4 and past B(5), filed in bank 0. The
+  // stop comes 500 cycles later, still in frame 3, so frame 4 is never written. After the cut the
+  // order drop and the dead ticks of both heartbeats must come again as range in bank 1.
+  task automatic refile_case();
+    tick_t boundary;
+    boundary = now + tick_t'(3000);
+    view <= view_of(3, now - tick_t'(1000), boundary, boundary + tick_t'(20_000), 1'b1);
+    start_scripted();
+    run_cycles(10);
+    tvalid <= 1'b1;
+    tdata  <= single_at(boundary + tick_t'(500));
+    @(posedge clk);
+    tdata <= single_at(boundary + tick_t'(100));
+    @(posedge clk);
+    tdata <= heartbeat_at(boundary + tick_t'(600), 11);
+    @(posedge clk);
+    tdata <= heartbeat_at(boundary + tick_t'(30_000), 5);
+    @(posedge clk);
+    tvalid <= 1'b0;
+    run_cycles(500);
+    stop_now(1'b1);
+
+    if (drops.size() != 2) begin
+      fail($sformatf("refile: %0d drops, expected 2", drops.size()));
+    end else begin
+      check_slot("order drop in frame 4", drops[0].drop_slot, '{range: 1'b0, bank: 1'b0});
+      check_slot("refiled order drop", drops[1].drop_slot, '{range: 1'b1, bank: 1'b1});
+    end
+    if (deads.size() != 3) begin
+      fail($sformatf("refile: %0d dead-tick events, expected 3", deads.size()));
+    end else begin
+      check_slot("dead ticks in frame 4", deads[0].dead_slot, '{range: 1'b0, bank: 1'b0});
+      check_slot("dead ticks past B(5)", deads[1].dead_slot, '{range: 1'b1, bank: 1'b0});
+      check_slot("refiled dead ticks", deads[2].dead_slot, '{range: 1'b1, bank: 1'b1});
+      if (deads[2].dead_ticks != DEAD_W'(16))
+        fail($sformatf("refile: %0d dead ticks refiled, expected 16", deads[2].dead_ticks));
+    end
+    if (!silent) fail("refile: link not silent after the refile");
+    $display("%-26s drops %0d, dead events %0d", "refile at stop", drops.size(), deads.size());
+  endtask
+
+  // As above, but local time enters frame 4 before the stop, and the view then moves on to frames
+  // 4 and 5. What was filed in frame 4 stays there, and only a drop filed later in frame 5 comes
+  // again at a stop in frame 4.
+  task automatic refile_cleared_case();
+    tick_t boundary;
+    boundary = now + tick_t'(300);
+    view <= view_of(3, now - tick_t'(1000), boundary, boundary + tick_t'(20_000), 1'b1);
+    start_scripted();
+    run_cycles(10);
+    tvalid <= 1'b1;
+    tdata  <= single_at(boundary + tick_t'(500));
+    @(posedge clk);
+    tdata <= single_at(boundary + tick_t'(100));
+    @(posedge clk);
+    tdata <= heartbeat_at(boundary + tick_t'(600), 11);
+    @(posedge clk);
+    tvalid <= 1'b0;
+    while (now != boundary + tick_t'(10)) @(posedge clk);
+    view <= view_of(4, boundary, boundary + tick_t'(20_000), boundary + tick_t'(40_000), 1'b0);
+    run_cycles(10);
+    tvalid <= 1'b1;
+    tdata  <= single_at(boundary + tick_t'(20_500));
+    @(posedge clk);
+    tdata <= single_at(boundary + tick_t'(20_100));
+    @(posedge clk);
+    tvalid <= 1'b0;
+    run_cycles(200);
+    stop_now(1'b0);
+
+    if (drops.size() != 3) begin
+      fail($sformatf("refile cleared: %0d drops, expected 3", drops.size()));
+    end else begin
+      check_slot("order drop in frame 4", drops[0].drop_slot, '{range: 1'b0, bank: 1'b0});
+      check_slot("order drop in frame 5", drops[1].drop_slot, '{range: 1'b0, bank: 1'b1});
+      check_slot("refiled order drop", drops[2].drop_slot, '{range: 1'b1, bank: 1'b0});
+    end
+    if (deads.size() != 1)
+      fail($sformatf("refile cleared: %0d dead-tick events, expected 1", deads.size()));
+    $display("%-26s drops %0d, dead events %0d", "refile cleared", drops.size(), deads.size());
+  endtask
+
+  // A single and a heartbeat held by the detector across a stop and a time reload 2^26 ticks back
+  // are taken first in the next run, far ahead of local time. The single is dropped as order and
+  // the heartbeat is malformed, and neither becomes the order reference for the words after them.
+  task automatic far_ahead_case();
+    tick_t old_now;
+    view <= view_of(3, now - tick_t'(1000), now + tick_t'(100_000), now + tick_t'(200_000), 1'b1);
+    start_scripted();
+    run_cycles(20);
+    stop_now(1'b1);
+    old_now   = now;
+    time_set  = now - (tick_t'(1) << 26);
+    time_load = 1'b1;
+    @(posedge clk);
+    @(posedge clk);
+    view <= view_of(3, now - tick_t'(1000), now + tick_t'(100_000), now + tick_t'(200_000), 1'b1);
+    start_scripted();
+    tvalid <= 1'b1;
+    tdata  <= single_at(old_now);
+    @(posedge clk);
+    tdata <= heartbeat_at(old_now + tick_t'(5), 9);
+    @(posedge clk);
+    tdata <= single_at(now - tick_t'(100));
+    @(posedge clk);
+    tdata <= heartbeat_at(now - tick_t'(90), 2);
+    @(posedge clk);
+    tdata <= single_at(now - tick_t'(80));
+    @(posedge clk);
+    tvalid <= 1'b0;
+    run_cycles(50);
+
+    if (drops.size() != 1 || drops[0].drop_outcome != CNT_ORDER)
+      fail($sformatf("far ahead: %0d drops, expected one order drop", drops.size()));
+    if (malformed_seen != 1)
+      fail($sformatf("far ahead: %0d malformed words, expected 1", malformed_seen));
+    if (deads.size() != 1 || deads[0].dead_ticks != DEAD_W'(2))
+      fail($sformatf("far ahead: %0d dead-tick events, expected one of 2 ticks", deads.size()));
+    if (scripted_out != 2) fail($sformatf("far ahead: %0d singles out, expected 2", scripted_out));
+    $display("%-26s drops %0d, malformed %0d, singles out %0d", "far ahead after reload",
+             drops.size(), malformed_seen, scripted_out);
+    run <= 1'b0;
+    run_cycles(DRAIN_CYCLES);
   endtask
 
   // One epoch word every 100 cycles for 3000 cycles, counting the silent cycles
@@ -381,6 +569,9 @@ module tb_cbd_link_ingress;
     run <= 1'b0;
     run_cycles(DRAIN_CYCLES);
     stop_cut_case();
+    refile_case();
+    refile_cleared_case();
+    far_ahead_case();
     epoch_only_case();
     if (errors == 0) $display("PASS ingress");
     else $display("FAIL ingress %0d errors", errors);
