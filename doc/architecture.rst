@@ -96,6 +96,22 @@ but epoch words, therefore still goes silent, and the merge stops waiting for it
 accepted but stay more than ``LATENESS`` behind local time for ``SILENT_TIMEOUT`` cycles is lagging, and
 the merge treats it as silent too, so a slow link costs only its own singles, which then count late.
 
+A word 2^31 units or more ahead of local time is rejected as an order error and counted by local time.
+Such a word usually comes from a detector that held it across a stop and a time reload. If we let it
+through, it would become the link's order reference and every later single would count ``order`` for
+seconds, and the merge leaf would hold it back anyway.
+
+At a stop, drops and dead ticks stamped at or after the stop time belong to the last frame. The published
+view shows the cut only several cycles after the stop, so every ingress compares its words with the stop
+time itself from two cycles after the stop on. The bank of the stop time is the same for every link, so
+the accountant works it out once against the view of the stop cycle, holds it in a register and fans it
+out with the cut flag. Words taken earlier can already have been filed in the open frame after the frame
+of local time, when they were stamped ahead of local time. Each ingress keeps a tally of those (drops and
+dead ticks) since the bank of local time last changed. If the stop lands in that frame we forget the
+tally, otherwise that frame is never written, and we file the tally again as ``range`` and dead ticks of
+the last frame, one drop per cycle. The link stays busy until then, so its stream ends afterwards and
+the last frame waits for it.
+
 Watermark merge
 ---------------
 
@@ -120,8 +136,8 @@ A silent link offers local time minus ``LATENESS``. That keeps W moving when lin
 finite when every link is silent. At a stop each leaf, once its link is drained, offers an end-of-stream
 item that the nodes order after every key. The root closes the last frame only when that item reaches it,
 and it counts every single past the last close point as ``range`` in the last frame instead of releasing
-it, so nothing stays behind in the merge. The ingress files a word at or after the stop time as ``range``
-in the last frame from the stop cycle on.
+it, so nothing stays behind in the merge. Drops and dead ticks at or after the stop time are put in the
+last frame by the ingress, as described under link ingress.
 
 W travels in the stream. Every item the root sends to the sorter carries the W published with it, and a
 stage acts only on a W that arrived behind the singles it covers. Because the stream stalls as a whole, no

@@ -182,17 +182,20 @@ requirements, the plan and the changed specification.
      - A single or heartbeat taken in the last cycles before the stop and stamped past the next boundary
        was filed against the view before the cut, in a bank that is never written.
      - serious
-     - The ingress takes the stop and the stop time and files every word at or after the stop time as
-       ``range`` in the bank of the last frame from the stop cycle on. Words taken more than 3 cycles
-       before the stop are not covered (known issue).
-     - ``ingress`` unit test (stop cut), ``stop_edge_words``
+     - The accountant works out the bank of the stop time once, and every ingress files a word at or after
+       the stop time as ``range`` in that bank from two cycles after the stop. A drop or dead ticks filed
+       earlier in the frame after the frame of local time are tallied per link and filed again in the
+       last frame when the stop leaves that frame unwritten.
+     - ``ingress`` unit test (stop cut, refile at stop, refile cleared), ``stop_edge_words``,
+       ``stop_far_words``
    * - R3
      - A word held across a stop and a time reload is taken first in the next run, extended far ahead of
        local time, and becomes the link's order reference, so the link's singles are ``order`` for
        seconds.
      - serious
-     - None yet (known issue).
-     - none
+     - A single or heartbeat 2^31 units or more ahead of local time is an order error. It never becomes
+       the order reference, and a single counts ``order`` in the frame of local time.
+     - ``ingress`` unit test (far ahead after reload), ``stop_far_words``
    * - R4
      - Under ``all`` with the reset acceptance table (every pair accepted) at the reference load, clusters
        of singles fill the 26-pair arrival share of the record queue, so some arrivals lose their records.

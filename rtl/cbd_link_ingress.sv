@@ -141,11 +141,18 @@ module cbd_link_ingress
   logic                            now_bank_r;
   logic                            refile_clear;
   logic                            refile_pending;
+  logic                            refile_stopped;
   logic                            refile_keep;
   logic                            refile_drop;
   logic                            refile_dead;
   logic         [     COUNT_W-1:0] refile_drops_r;
   logic         [     COUNT_W-1:0] refile_drops_nxt;
+  logic         [     COUNT_W-1:0] refile_drops_base;
+  logic         [     COUNT_W-1:0] refile_drops_up;
+  logic         [     COUNT_W-1:0] refile_drops_down;
+  logic         [     COUNT_W-1:0] refile_ticks_base;
+  logic         [     COUNT_W-1:0] refile_ticks_up;
+  logic         [     COUNT_W-1:0] refile_ticks_down;
   logic         [     COUNT_W-1:0] refile_ticks_r;
   logic         [     COUNT_W-1:0] refile_ticks_nxt;
   logic         [      DEAD_W-1:0] refile_chunk;
@@ -465,11 +472,15 @@ module cbd_link_ingress
 
   assign resolve_cut = i_stop_cut && !before_cut;
 
+  // A word far ahead counts in the frame of local time, because its own time means nothing
   always_comb begin
     resolve_slot = view_slot;
     if (resolve_cut) begin
       resolve_slot.range = 1'b1;
       resolve_slot.bank  = i_stop_bank;
+    end else if (far_ahead) begin
+      resolve_slot.range = 1'b0;
+      resolve_slot.bank  = i_view.now_bank;
     end
   end
 
@@ -795,23 +806,23 @@ module cbd_link_ingress
     end
   end
 
-  // After a stop the link stays busy until its refile is done, so its stream ends only then
   assign busy = in_valid_r || decode_valid_r || extended_valid_r || compare_valid_r ||
-      resolve_valid_r || held_any || count_r != '0 || read_pending_r || out_count != '0 ||
-      (refile_pending && !i_run);
+      resolve_valid_r || held_any || count_r != '0 || read_pending_r || out_count != '0;
 
   // Only a word accepted in time order revives a silent link, so a link whose words are all
   // rejected stays silent and never holds the merge. The leaf's silent bound keeps a margin for
-  // the cycles a reviving word spends before its order check.
+  // the cycles a reviving word spends before its order check. After a stop, a link with a refile
+  // to do is not silent, even if it was before, so that its stream ends only once the refile is
+  // done.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       silent_r <= 1'b1;
     end else if (i_start) begin
       silent_r <= 1'b0;
     end else if (silent_r) begin
-      silent_r <= !timer_restart;
+      silent_r <= !timer_restart && !refile_stopped;
     end else begin
-      silent_r <= !taken && !busy && (!active || timer_r >= i_silent_timeout);
+      silent_r <= !taken && !busy && !refile_stopped && (!active || timer_r >= i_silent_timeout);
     end
   end
 
@@ -878,32 +889,44 @@ module cbd_link_ingress
   // The now bank moves on after the stop, so it clears the tally only before the cut
   assign refile_clear = !i_stop_cut && i_view.now_bank != now_bank_r;
   assign refile_pending = refile_drops_r != '0 || refile_ticks_r != '0;
+  assign refile_stopped = refile_pending && !i_run;
   assign refile_keep = i_stop_cut && refile_bank_r != i_stop_bank;
   assign refile_drop = refile_keep && refile_drops_r != '0 && !drop_nxt;
   assign refile_dead = refile_keep && refile_ticks_r != '0 && !dead_nxt;
   assign refile_chunk = (refile_ticks_r > COUNT_W'(DEAD_MAX)) ? DEAD_MAX :
       refile_ticks_r[DEAD_W-1:0];
 
+  // The sums are formed from registers alone and the late drop and dead decisions only select,
+  // because the decisions come at the end of the resolve cycle. The tally grows only before the
+  // cut and shrinks only after it.
+  assign refile_drops_base = refile_clear ? '0 : refile_drops_r;
+  assign refile_ticks_base = refile_clear ? '0 : refile_ticks_r;
+  assign refile_drops_up = refile_drops_base + 1'b1;
+  assign refile_ticks_up = refile_ticks_base + COUNT_W'(resolve_word_r[LINK_TIME_W+:DEAD_W]);
+  assign refile_drops_down = refile_drops_r - 1'b1;
+  assign refile_ticks_down = refile_ticks_r - COUNT_W'(refile_chunk);
+
   always_comb begin
-    refile_drops_nxt = refile_drops_r;
-    refile_ticks_nxt = refile_ticks_r;
+    refile_drops_nxt = refile_drops_base;
+    refile_ticks_nxt = refile_ticks_base;
     refile_bank_nxt  = refile_bank_r;
 
-    if (refile_clear || (i_stop_cut && !refile_keep)) begin
+    if (i_stop_cut) begin
       refile_drops_nxt = '0;
       refile_ticks_nxt = '0;
-    end else if (refile_keep) begin
-      refile_drops_nxt = refile_drops_r - COUNT_W'(refile_drop);
-      refile_ticks_nxt = refile_ticks_r - (refile_dead ? COUNT_W'(refile_chunk) : '0);
-    end
-
-    if (drop_nxt && file_ahead) begin
-      refile_drops_nxt = refile_drops_nxt + 1'b1;
-      refile_bank_nxt  = resolve_slot.bank;
-    end
-    if (dead_nxt && file_ahead) begin
-      refile_ticks_nxt = refile_ticks_nxt + COUNT_W'(resolve_word_r[LINK_TIME_W+:DEAD_W]);
-      refile_bank_nxt  = resolve_slot.bank;
+      if (refile_keep) begin
+        refile_drops_nxt = refile_drop ? refile_drops_down : refile_drops_r;
+        refile_ticks_nxt = refile_dead ? refile_ticks_down : refile_ticks_r;
+      end
+    end else begin
+      if (drop_nxt && file_ahead) begin
+        refile_drops_nxt = refile_drops_up;
+        refile_bank_nxt  = resolve_slot.bank;
+      end
+      if (dead_nxt && file_ahead) begin
+        refile_ticks_nxt = refile_ticks_up;
+        refile_bank_nxt  = resolve_slot.bank;
+      end
     end
   end
 

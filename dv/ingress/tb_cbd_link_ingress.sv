@@ -459,6 +459,9 @@ module tb_cbd_link_ingress;
 
     if (drops.size() != 1 || drops[0].drop_outcome != CNT_ORDER)
       fail($sformatf("far ahead: %0d drops, expected one order drop", drops.size()));
+    else
+      check_slot("far single in the frame of local time", drops[0].drop_slot,
+                 '{range: 1'b0, bank: 1'b1});
     if (malformed_seen != 1)
       fail($sformatf("far ahead: %0d malformed words, expected 1", malformed_seen));
     if (deads.size() != 1 || deads[0].dead_ticks != DEAD_W'(2))

@@ -23,6 +23,8 @@ EPOCH_SLACK = 1 << 38
 WINDOW_MAX = 1024
 DELAY_MAX = 32767
 CLOSE_DELAY = DELAY_MAX + WINDOW_MAX + 1
+FAR_AHEAD = 1 << 31
+FAR_CHECK = 3
 FIFO_DEPTH = 64
 FRAME_LEN_MAX = (1 << 40) - (1 << 23)
 COUNT_MASK = (1 << 40) - 1
@@ -972,6 +974,14 @@ class Ingress:
                                           TIME_BITS)
             else:
                 time = reference + signed(low - reference, LINK_TIME_BITS)
+            # A word 2^31 units or more ahead of local time is an order error counted by local time
+            if time - reference >= FAR_AHEAD:
+                if kind == 2:
+                    self.malformed.append((link, cycle))
+                else:
+                    local = reference + FAR_CHECK * UNITS_PER_TICK
+                    self.drops.append(("far", link, local, cycle))
+                continue
             if link in previous and time < previous[link]:
                 if kind == 2:
                     self.malformed.append((link, cycle))
@@ -1615,7 +1625,9 @@ class Model:
                 add(last, link, ITEM["range"], 1)
                 continue
             place = self._place(result, time, cycle, cycle + LANE)
-            if place is not None:
+            if place is not None and outcome == "far":
+                add(place[0], link, ITEM["order"], 1)
+            elif place is not None:
                 add(place[0], link, ITEM["range" if place[1] else outcome], 1)
         # The sorter takes singles past the stop time in the slot of the last frame
         slot = (lambda index: min(index, last)) if stop_low is not None else (lambda index: index)
