@@ -185,9 +185,9 @@ counted as malformed. A word at exactly the previous time is in order.
 A single or heartbeat 2^31 units (2^24 ticks, about 37 ms) or more ahead of local time in the cycle it is
 taken is an order error too, and it never becomes the previous accepted time. Such a word would otherwise
 wait in its merge leaf and hold back its link, and the usual source is a word held by the detector across a
-stop and a time reload. Its own time can't be trusted, so the single is counted ``order`` in the frame that
-holds local time 3 cycles after the take (the nearest open frame when that frame is not open). For
-example, with local time at tick 10,000,000, a single stamped at tick 30,000,000 is dropped, and the link's
+stop and a time reload. Its own time can't be trusted, so the single is counted ``order`` as if it were
+stamped at local time 3 cycles after the take, in the frame that holds that time or in the nearest open
+frame when that frame is not open. For example, with local time at tick 10,000,000, a single stamped at tick 30,000,000 is dropped, and the link's
 next single at tick 9,999,900 is checked against the single accepted before the far one.
 
 Each link has a 64-entry FIFO. A single that finds it full is dropped with outcome ``overflow``. Epoch
@@ -937,13 +937,13 @@ after reset.
 This also holds where the ingress decides the frame itself. A single dropped as ``overflow`` or ``order``
 and stamped at or after the stop time is counted ``range`` in the last frame, and the dead ticks of a
 heartbeat stamped at or after the stop time count in the last frame. A single far ahead of local time
-(see ingress rules) counts by local time instead. The ingress decides this against the stop time itself
-for every word taken in the last 3 cycles before the stop, whatever the published view shows by then.
-A word taken earlier and stamped ahead of local time may already have had its drop or dead ticks filed
-in the frame after the frame of local time. When the stop leaves that frame unwritten, the ingress files
-them again as ``range`` and dead ticks of the last frame before its link's stream ends, one drop per
-cycle. Note that a drop filed before the stop against the last frame itself keeps its
-own outcome (``overflow`` or ``order``) even when it is stamped at or after the stop time.
+counts by the time given to it under ingress rules. The ingress decides this against the stop time itself
+for every word taken in the last 3 cycles before the stop, whatever the published view shows by then. A
+word taken earlier and stamped ahead of local time may already have had its drop or dead ticks filed in
+the frame after the frame of local time. When the stop leaves that frame unwritten, the ingress files
+them again as ``range`` and dead ticks of the last frame, one drop per cycle, before its link's stream
+ends. Note that a drop filed before the stop in the last frame itself keeps its own outcome
+(``overflow`` or ``order``) even when it is stamped at or after the stop time.
 
 The last frame is the frame that holds the stop time, with two special cases. A stop before
 ``FRAME_START`` makes frame 0 the last frame, with length 0 and marked truncated. A stop exactly on a
