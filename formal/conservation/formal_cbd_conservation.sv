@@ -235,6 +235,8 @@ module formal_cbd_conservation
         .i_start         (start),
         .i_stop          (1'b0),
         .i_stop_time     ('0),
+        .i_stop_cut      (1'b0),
+        .i_stop_bank     (1'b0),
         .i_enable        (i_enable[link]),
         .i_now           (now_r),
         .i_silent_timeout(i_silent_timeout),
