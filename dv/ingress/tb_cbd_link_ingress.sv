@@ -75,6 +75,7 @@ module tb_cbd_link_ingress;
 
   longint unsigned scripted_out = 0;
   longint unsigned malformed_seen = 0;
+  int unsigned     awake_cycles = 0;
 
   // A time reload while stopped
   bit              time_load = 1'b0;
@@ -319,7 +320,11 @@ module tb_cbd_link_ingress;
     stop_bank <= bank;
     @(posedge clk);
     stop <= 1'b0;
-    run_cycles(DRAIN_CYCLES);
+    awake_cycles = 0;
+    repeat (DRAIN_CYCLES) begin
+      @(posedge clk);
+      if (!silent) awake_cycles++;
+    end
   endtask
 
   function automatic frame_view_t view_of(int unsigned index, tick_t start_tick, tick_t mid,
@@ -346,8 +351,9 @@ module tb_cbd_link_ingress;
   endtask
 
   // Local time in frame 3 (bank 1) and words stamped in frame 4 and past B(5), filed in bank 0. The
-  // stop comes 500 cycles later, still in frame 3, so frame 4 is never written. After the cut the
-  // order drop and the dead ticks of both heartbeats must come again as range in bank 1.
+  // stop comes 1500 cycles later, still in frame 3, so frame 4 is never written. After the cut the
+  // order drop and the dead ticks of both heartbeats must come again as range in bank 1. The link
+  // is silent by then, and it must leave silence until the refile is done.
   task automatic refile_case();
     tick_t boundary;
     boundary = now + tick_t'(3000);
@@ -364,7 +370,8 @@ module tb_cbd_link_ingress;
     tdata <= heartbeat_at(boundary + tick_t'(30_000), 5);
     @(posedge clk);
     tvalid <= 1'b0;
-    run_cycles(500);
+    run_cycles(1500);
+    if (!silent) fail("refile: link not silent before the stop");
     stop_now(1'b1);
 
     if (drops.size() != 2) begin
@@ -383,6 +390,8 @@ module tb_cbd_link_ingress;
         fail($sformatf("refile: %0d dead ticks refiled, expected 16", deads[2].dead_ticks));
     end
     if (!silent) fail("refile: link not silent after the refile");
+    if (awake_cycles == 0 || awake_cycles > 8)
+      fail($sformatf("refile: link awake for %0d cycles after the stop", awake_cycles));
     $display("%-26s drops %0d, dead events %0d", "refile at stop", drops.size(), deads.size());
   endtask
 
