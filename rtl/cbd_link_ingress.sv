@@ -52,8 +52,9 @@ module cbd_link_ingress
   localparam int NOW_EPOCH_LSB = LINK_TIME_W - SUBTICK_W;
   localparam int NOW_QUARTER_LSB = NOW_EPOCH_LSB - 2;
 
-  // A word this far ahead of local time would wait in its merge leaf, so we reject it here
-  localparam tick_t FAR_AHEAD = tick_t'(AHEAD_LIMIT >> SUBTICK_W);
+  // A word 2^31 units ahead of local time would wait in its merge leaf, so we reject it here. The
+  // bound is our own rule and does not follow the leaf limit.
+  localparam tick_t FAR_AHEAD = tick_t'(1) << (KEY_TIME_W - 1 - SUBTICK_W);
   localparam logic [DEAD_W-1:0] DEAD_MAX = '1;
 
   // Input register
