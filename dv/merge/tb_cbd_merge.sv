@@ -721,6 +721,41 @@ module tb_cbd_merge;
   a_late_within_bound :
   assert property (@(posedge clk) sva_late_seen |-> sva_late_wait <= LATE_BOUND);
 
+  // Node compare window
+  localparam time_t KEY_WINDOW = TIME_W'(1) << (KEY_TIME_W - 1);
+  int unsigned window_errors = 0;
+
+  // A late token keeps only the low bits of the W it was keyed with, which lies below the current W.
+  function automatic time_t key_position(merge_item_t entry);
+    if (entry.kind == MERGE_LATE) return wmark - TIME_W'(wmark[KEY_TIME_W-1:0] - entry.key_time);
+    return single_time(entry.single);
+  endfunction
+
+  for (genvar node = 0; node < NUM_LINKS - 1; node++) begin : g_window
+    merge_item_t left_head;
+    merge_item_t right_head;
+    time_t       spread;
+
+    assign left_head  = dut.g_node[node].u_node.head[0];
+    assign right_head = dut.g_node[node].u_node.head[1];
+
+    always @(posedge clk) begin
+      if (rst_n && !start && dut.g_node[node].u_node.both && left_head.kind != MERGE_END
+          && right_head.kind != MERGE_END) begin
+        spread = key_position(left_head) - key_position(right_head);
+        if (spread[TIME_W-1]) spread = -spread;
+        if (spread >= KEY_WINDOW) begin
+          window_errors++;
+          if (window_errors <= 3) begin
+            fail($sformatf("node %0d compares %0h/%0d with %0h/%0d, outside the key window", node,
+                           key_position(left_head), single_module(left_head.single),
+                           key_position(right_head), single_module(right_head.single)));
+          end
+        end
+      end
+    end
+  end
+
   // Phase control
   int unsigned phase_released;
   logic        wrap_seen = 1'b0;
@@ -1119,6 +1154,81 @@ module tb_cbd_merge;
     end
   endtask
 
+  // A late token next to a link clamped at its leaf. Link 5 sends one heartbeat three quarters
+  // of the key range ahead, so its leaf offers the clamped bound from then on. Its sibling link 4
+  // goes silent and revives with a single just below the published W, then sends in order.
+  // Node 17 must rank the token against the clamp in key order, or link 4 stalls behind it.
+  localparam int CLAMP_LINK = 5;
+  localparam int REVIVED_LINK = 4;
+  localparam int CLAMP_TRIALS = 6;
+  localparam int REGULAR_SINGLES = 20;
+
+  task automatic clamp_phase();
+    int unsigned late_before;
+    int unsigned released_before;
+    int unsigned link0_before;
+    int unsigned regular_sent;
+    int unsigned link0_sent;
+    time_t       below[3] = '{TIME_W'(1), TIME_W'(128), TIME_W'(256)};
+    quiet_traffic();
+    begin_run(tick_t'(49'h9_0000), tick_t'(49'h9_0040), 1 << 30, 100);
+    traffic_on = 1'b1;
+    for (int link = 0; link < NUM_LINKS; link++) begin
+      if (link != 0 && link != CLAMP_LINK) link_mode[link] = MODE_QUIET;
+    end
+    wait_cycles(20);
+    push_bound(CLAMP_LINK, to_units(now) + 3 * (TIME_W'(1) << (KEY_TIME_W - 2)));
+    wait_cycles(100);
+
+    late_before = late_per_link[REVIVED_LINK];
+    released_before = released_per_link[REVIVED_LINK];
+    link0_before = released_per_link[0];
+    regular_sent = 0;
+    link0_sent = 0;
+    for (int trial = 0; trial < CLAMP_TRIALS; trial++) begin
+      // Silent for 200 cycles
+      link_mode[REVIVED_LINK] = MODE_QUIET;
+      for (int step = 0; step < 20; step++) begin
+        push_single(0, later_of(link_last[0], to_units(now)), 1'b0);
+        link0_sent++;
+        wait_cycles(10);
+      end
+      if (link_mode[REVIVED_LINK] != MODE_SILENT) begin
+        fail($sformatf("link %0d still holds %0d words and never went silent", REVIVED_LINK,
+                       link_queue[REVIVED_LINK].size()));
+        break;
+      end
+
+      // Revived below W, then regular singles at local time
+      push_single(REVIVED_LINK, wmark - below[trial % 3], 1'b0);
+      link_mode[REVIVED_LINK] = MODE_ACTIVE;
+      for (int step = 0; step < REGULAR_SINGLES; step++) begin
+        wait_cycles(10);
+        push_single(0, later_of(link_last[0], to_units(now)), 1'b0);
+        push_single(REVIVED_LINK, later_of(link_last[REVIVED_LINK], to_units(now)), 1'b0);
+        link0_sent++;
+        regular_sent++;
+      end
+    end
+    drain("clamp");
+    $display("merge: late token next to a clamped link, %0d late and %0d released on link %0d",
+             late_per_link[REVIVED_LINK] - late_before,
+             released_per_link[REVIVED_LINK] - released_before, REVIVED_LINK);
+    if (released_per_link[REVIVED_LINK] - released_before != regular_sent) begin
+      fail($sformatf("link %0d released %0d of %0d regular singles, %0d left in its queue",
+                     REVIVED_LINK, released_per_link[REVIVED_LINK] - released_before,
+                     regular_sent, link_queue[REVIVED_LINK].size()));
+    end
+    if (released_per_link[0] - link0_before != link0_sent) begin
+      fail($sformatf("link 0 released %0d of %0d singles", released_per_link[0] - link0_before,
+                     link0_sent));
+    end
+    if (late_per_link[REVIVED_LINK] - late_before != CLAMP_TRIALS) begin
+      fail($sformatf("%0d singles of link %0d late, expected %0d",
+                     late_per_link[REVIVED_LINK] - late_before, REVIVED_LINK, CLAMP_TRIALS));
+    end
+  endtask
+
   // A single 2^31 units or more ahead waits at its leaf until W comes within reach
   task automatic far_phase();
     time_t far_stamp;
@@ -1203,6 +1313,7 @@ module tb_cbd_merge;
     throughput_phase();
     random_phase("random", tick_t'(49'h6_0000), 40_000, 75);
     revival_phase();
+    clamp_phase();
     far_phase();
     ahead_phase();
     wrap_seen = 1'b0;
