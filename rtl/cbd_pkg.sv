@@ -62,7 +62,7 @@ package cbd_pkg;
   localparam int EVENT_DRAIN_CYCLES = 24;
 
   // Leaf clamp for singles far ahead of the watermark
-  localparam logic [TIME_W-1:0] AHEAD_LIMIT = TIME_W'(1) << (KEY_TIME_W - 1);
+  localparam logic [TIME_W-1:0] AHEAD_LIMIT = TIME_W'(1) << (KEY_TIME_W - 2);
 
   // Link words
   typedef enum logic [1:0] {
