@@ -106,8 +106,10 @@ and the root sees a single stream in key order. The root's watermark W is simply
 it forwarded.
 
 Keys in the tree are 37 bits, the low 32 bits of time and the 5-bit link index, compared modularly. That
-is only safe while every key lies less than 2^31 units above the W that the leaves last saw. The leaves
-enforce it. A single 2^31 units or more ahead waits at its leaf, which offers a clamped bound instead. A
+is only safe while every two keys at a node lie less than 2^31 units apart. The leaves enforce it. A
+single 2^30 units or more ahead of the W its leaf last saw waits there, and the leaf offers a bound clamped
+to that W plus 2^30 - 1 units instead. We keep the other half of the window free because a late token or a
+revived single keyed against an older W can meet a bound clamped to a newer one at the same node. A
 single below the W it saw becomes a late token carrying that W as its key. A bound below that W is raised to
 it. The root extends each key back to 56 bits from its own W.
 

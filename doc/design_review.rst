@@ -219,6 +219,15 @@ requirements, the plan and the changed specification.
      - The specification states the design's rule. A close record counts from the cycle it enters, ahead
        of an arrival entering in the same cycle.
      - none (text only)
+   * - R8
+     - Pipeline model: a leaf clamped a far bound to W_seen + 2^31 - 1 units, while a late token or a
+       single judged against an older W_seen could lie 2^31 units or more below it. The node next to the
+       far link ranked the clamped bound first, the token stayed at the head of its link's path while the
+       far link stayed ahead, and that link's later singles were counted late.
+     - serious
+     - Leaves hold back singles and clamp bounds at W_seen + 2^30 - 1 units (``AHEAD_LIMIT``), which
+       leaves the other half of the key window for items judged against an older W_seen.
+     - ``merge`` unit test (late token next to a clamped link)
    * - M1
      - Watermark model: a link whose words arrive in order but older than local time minus ``LATENESS``
        kept its silence timer running and held W for every link.

@@ -170,8 +170,8 @@ base of ``cbd_pkg`` for them. The merge RTL is the same as in the block.
      - 33792
      - 9
    * - ``AHEAD_LIMIT`` (units)
-     - 2^31
-     - 2^7
+     - 2^30
+     - 2^6
 
 The clamp follows the key width, so its relation to the keys is the one of the block. Every time these
 tasks drive lies within 2^6 units of ``FRAME_START``, which is 32 units below the 16-bit wrap, so times

@@ -260,7 +260,7 @@ reordered into the stream.
 A silent or lagging link offers the silent bound, so W stays finite and follows local time when links
 pause or fall behind.
 
-A single that is 2^31 units (about 37 ms) or more ahead of W waits in its leaf until W comes within that
+A single that is 2^30 units (about 18 ms) or more ahead of W waits in its leaf until W comes within that
 distance. Its link then holds back the rest of its words, and its FIFO can overflow.
 
 At a stop, each link's leaf signals the end of its stream once the link's FIFO and the leaf are empty. The
