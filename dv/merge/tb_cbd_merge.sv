@@ -725,7 +725,7 @@ module tb_cbd_merge;
   localparam time_t KEY_WINDOW = TIME_W'(1) << (KEY_TIME_W - 1);
   int unsigned window_errors = 0;
 
-  // A late token keeps only the low bits of the W it was keyed with, which lies below the current W.
+  // A token keeps only the low bits of the W it was keyed with, which lies below the current W.
   function automatic time_t key_position(merge_item_t entry);
     if (entry.kind == MERGE_LATE) return wmark - TIME_W'(wmark[KEY_TIME_W-1:0] - entry.key_time);
     return single_time(entry.single);
