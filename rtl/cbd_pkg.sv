@@ -61,7 +61,8 @@ package cbd_pkg;
   // Every event pipeline into the accountant is at most this long, so a close can drain by count.
   localparam int EVENT_DRAIN_CYCLES = 24;
 
-  // Leaf clamp for singles far ahead of the watermark
+  // Leaf clamp for singles far ahead of the watermark. It is half the key window, because a token
+  // or single keyed against an older W can meet a bound clamped to a newer W at the same node.
   localparam logic [TIME_W-1:0] AHEAD_LIMIT = TIME_W'(1) << (KEY_TIME_W - 2);
 
   // Link words

@@ -1229,7 +1229,7 @@ module tb_cbd_merge;
     end
   endtask
 
-  // A single 2^31 units or more ahead waits at its leaf until W comes within reach
+  // A single 2^30 units or more ahead waits at its leaf until W comes within reach
   task automatic far_phase();
     time_t far_stamp;
     int unsigned far_id;
