@@ -383,7 +383,7 @@ for a waiting single.
 A late single and a clamped bound leave the compare window
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-This one is open in the RTL. Model case (``merge_pipe_full_ahead_limit``, clamp at the full window, as one
+Model case (``merge_pipe_full_ahead_limit``, clamp at the full window, as one
 run reported it). Link 1 revives with a single stamped one tick behind its contract. Its leaf judges it
 against W_seen 0, so it enters the node as a single although the root has already published (1, link 0).
 After two sorter stall cycles W_seen is (1, link 0), and link 0's leaf offers its bound clamped to W_seen +
@@ -396,19 +396,21 @@ keys above W_seen, and a single judged against an older W_seen can lie below the
    * - Test
      - Stimulus
      - Expected
-     - Predicted for the current RTL (not run)
-   * - Late single next to a far link (merge unit test, not yet written)
+     - Seen with the 2^31-unit limit
+   * - ``clamp_phase`` (merge unit test)
      - Link 5 sends one heartbeat 3 x 2^30 units ahead of local time. Link 4, its sibling in the tree,
        revives after silence with a single stamped one unit below the published W, then sends singles at
        local time. Link 0 sends singles at local time.
      - The first link 4 single is counted late. Every later single of links 0 and 4 is released in order.
        No node compares keys 2^31 units or more apart.
-     - The node ranks link 5's clamped bound ahead of the late single. The late single blocks link 4's
-       queue while link 5 stays far ahead, and link 4's later singles are counted late.
+     - The single becomes a late token at its leaf, keyed at W_seen - 1, exactly 2^31 units below link 5's
+       clamped bound. Node 17 ranks the bound first, the token blocks link 4's queue, and none of link 4's
+       next 20 singles is released.
 
-Fix checked in the model. The leaves hold back a single and clamp every bound at half the window
-(``AHEAD_LIMIT`` = ``CLAMP`` / 2, which is 2^30 units at full scale), so the other half is left for items
-judged against an older W_seen. Every passing pipeline configuration runs with it.
+Rule change. The leaves hold back a single and clamp every bound at half the window (``AHEAD_LIMIT`` =
+``CLAMP`` / 2, which is 2^30 units at full scale), so the other half is left for items judged against an
+older W_seen. Every passing pipeline configuration runs with it, and the RTL and the merge unit test
+follow it.
 
 Release and hold bounds
 ~~~~~~~~~~~~~~~~~~~~~~~
