@@ -126,6 +126,10 @@ module cbd_sorter
   member_t                               p_members [WINDOW_DEPTH];
   clock_t                                p_starts [WINDOW_DEPTH];
   logic [WINDOW_DEPTH-1:0]               p_live;
+  logic                                  p_free;
+  logic [$clog2(WINDOW_DEPTH)-1:0]       p_free_index;
+  member_t                               p_free_member;
+  clock_t                                p_free_start;
   stream_event_t                         p_outcome;
   logic                                  p_rec_valid;
   pair_record_t                          p_rec;
@@ -144,6 +148,10 @@ module cbd_sorter
   member_t                               d_members [WINDOW_DEPTH];
   clock_t                                d_starts [WINDOW_DEPTH];
   logic [WINDOW_DEPTH-1:0]               d_live;
+  logic                                  d_free;
+  logic [$clog2(WINDOW_DEPTH)-1:0]       d_free_index;
+  member_t                               d_free_member;
+  clock_t                                d_free_start;
   stream_event_t                         d_outcome;
   logic                                  d_rec_valid;
   pair_record_t                          d_rec;
@@ -412,6 +420,10 @@ module cbd_sorter
       .o_members       (p_members),
       .o_starts        (p_starts),
       .o_live          (p_live),
+      .o_free          (p_free),
+      .o_free_index    (p_free_index),
+      .o_free_member   (p_free_member),
+      .o_free_start    (p_free_start),
       .o_outcome       (p_outcome),
       .o_rec_valid     (p_rec_valid),
       .o_rec           (p_rec),
@@ -458,6 +470,10 @@ module cbd_sorter
       .o_members       (d_members),
       .o_starts        (d_starts),
       .o_live          (d_live),
+      .o_free          (d_free),
+      .o_free_index    (d_free_index),
+      .o_free_member   (d_free_member),
+      .o_free_start    (d_free_start),
       .o_outcome       (d_outcome),
       .o_rec_valid     (d_rec_valid),
       .o_rec           (d_rec),
@@ -494,6 +510,10 @@ module cbd_sorter
       .i_prompt_starts   (p_starts),
       .i_delayed_members (d_members),
       .i_delayed_starts  (d_starts),
+      .i_free_valid      ({d_free, p_free}),
+      .i_free_index      ({d_free_index, p_free_index}),
+      .i_free_member     ({d_free_member, p_free_member}),
+      .i_free_start      ({d_free_start, p_free_start}),
       .i_close_valid     ({d_rec_valid, p_rec_valid}),
       .i_close_rec       ({d_rec, p_rec}),
       .i_close_slot      ({d_rec_slot, p_rec_slot}),
@@ -575,7 +595,7 @@ module cbd_sorter
   assign o_marker_kind  = marker_kind_r;
 
 `ifndef SYNTHESIS
-  // Arrival records read their earlier singles from the windows, which keep those entries
+  // Entries held for the record queue are still open
   a_kept_entries_live :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_start)
       ((prompt_keep & ~p_live) == '0) && ((delayed_keep & ~d_live) == '0));

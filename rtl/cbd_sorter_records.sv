@@ -1,13 +1,14 @@
 // Pair record queue. An arrival's pairs enter as one entry holding the window entry flags and the
 // later single, and a close record enters as an entry of its own. The queue sends one pair a cycle,
-// reading the earlier single straight from its window entry, which the windows keep open until
-// then. A level count of the pairs held decides at once whether an arrival is kept or lost whole.
+// reading the earlier single from its window entry, or from the partner store once that entry has
+// closed. Counts per window entry tell the two apart, and a level count of the pairs held decides at
+// once whether an arrival is kept or lost whole.
 module cbd_sorter_records
   import cbd_pkg::*;
   import cbd_sorter_pkg::*;
 #(
     parameter int DEPTH = 32,
-    parameter int QUEUE_DEPTH = 32
+    parameter int QUEUE_DEPTH = 64
 ) (
     input  logic                            i_clk,
     input  logic                            i_rst_n,
@@ -28,6 +29,12 @@ module cbd_sorter_records
     input  member_t                         i_delayed_members [DEPTH],
     input  clock_t                          i_delayed_starts [DEPTH],
 
+    // Window entries leaving, prompt first
+    input  logic [1:0]                      i_free_valid,
+    input  logic [1:0][$clog2(DEPTH)-1:0]   i_free_index,
+    input  member_t [1:0]                   i_free_member,
+    input  clock_t [1:0]                    i_free_start,
+
     // Pairs formed at close, prompt first
     input  logic [1:0]                      i_close_valid,
     input  pair_record_t [1:0]              i_close_rec,
@@ -47,6 +54,7 @@ module cbd_sorter_records
   localparam int SOURCES = CLOSE_LANES + 1;
   localparam int PAIRS = 2 * DEPTH;
   localparam int PAIR_INDEX_W = $clog2(PAIRS);
+  localparam int ENTRY_W = $clog2(DEPTH);
   localparam int PAIR_COUNT_W = $clog2(PAIRS + 1);
   localparam int QPTR_W = $clog2(QUEUE_DEPTH);
   localparam int LEVEL_W = $clog2(QUEUE_DEPTH + 1);
@@ -101,8 +109,20 @@ module cbd_sorter_records
   entry_t [SOURCES-1:0]                push_entry;
   logic [SOURCES-1:0][QPTR_W-1:0]      push_ptr;
   logic [SOURCE_W-1:0]                 pushes;
-  logic [PAIRS-1:0]                    refs;
-  logic [PAIRS-1:0]                    refs_r;
+
+  // Queued pairs per window entry, and the partner store
+  logic [LEVEL_W-1:0]                  live_count_r [PAIRS];
+  logic [LEVEL_W-1:0]                  moved_count_r [PAIRS];
+  logic [PAIRS-1:0]                    live_held;
+  logic [PAIRS-1:0]                    moved_held;
+  logic [PAIRS-1:0]                    in_flight;
+  logic [PAIRS-1:0]                    take_live;
+  logic [PAIRS-1:0]                    take_moved;
+  logic [PAIRS-1:0]                    freed;
+  logic [PAIRS-1:0]                    moving;
+  logic [PAIRS-1:0][LEVEL_W-1:0]       live_next;
+  member_t                             partner_member_r [PAIRS];
+  clock_t                              partner_start_r [PAIRS];
 
   // Head
   logic                                drain;
@@ -114,12 +134,14 @@ module cbd_sorter_records
   logic [PAIRS-1:0]                    lowest;
   logic [PAIR_INDEX_W-1:0]             lowest_index;
   logic                                last;
+  logic                                arrival_pair;
   logic [PAIRS-1:0]                    done_r;
   logic [PAIR_COUNT_W-1:0]                  taken_r;
 
   // Read of the earlier single, then the record
   logic                                s1_valid_r;
   logic                                s1_closed_r;
+  logic                                s1_moved_r;
   pair_record_t                        s1_rec_r;
   fslot_t                              s1_slot_r;
   logic [PAIR_INDEX_W-1:0]             s1_index_r;
@@ -127,7 +149,7 @@ module cbd_sorter_records
   hit_t                                s1_hit_r;
   clock_t                              s1_clock_r;
   logic                                s1_delayed;
-  logic [$clog2(DEPTH)-1:0]            s1_entry;
+  logic [ENTRY_W-1:0]                  s1_entry;
   member_t                             s1_earlier;
   clock_t                              s1_start;
   pair_record_t                        s1_rec;
@@ -284,27 +306,69 @@ module cbd_sorter_records
     end
   end
 
-  // Window entries named by an arrival still queued, or on the way in, stay open. The
-  // registered part lags a cycle, which only keeps an entry a cycle longer.
+  // Queued pairs per window entry. A pair counts under its window entry until that entry closes,
+  // and from then on under the partner store, which takes the entry's fields as it leaves. The
+  // queue is in order, so every pair of a moved entry leaves before any pair of the next single
+  // that opens in the same place.
+  assign arrival_pair = drain && !head.closed;
+
   always_comb begin
-    refs = r2_valid_r ? r2_pairs_r : '0;
-    for (int position = 0; position < QUEUE_DEPTH; position++) begin
-      if (used_r[position] && !queue_r[position].closed) begin
-        refs = refs | queue_r[position].payload[PAIRS-1:0];
+    for (int position = 0; position < PAIRS; position++) begin
+      live_held[position]  = live_count_r[position] != '0;
+      moved_held[position] = moved_count_r[position] != '0;
+    end
+    take_live  = arrival_pair ? lowest & ~moved_held : '0;
+    take_moved = arrival_pair ? lowest & moved_held : '0;
+    freed      = '0;
+    for (int lane = 0; lane < 2; lane++) begin
+      if (i_free_valid[lane]) begin
+        freed[lane*DEPTH+32'(i_free_index[lane])] = 1'b1;
       end
+    end
+    for (int position = 0; position < PAIRS; position++) begin
+      live_next[position] = live_count_r[position] - LEVEL_W'(take_live[position]) +
+                            LEVEL_W'(admit && r2_pairs_r[position]);
+      moving[position]    = freed[position] && (live_next[position] != '0);
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_start) begin
-      refs_r <= '0;
+      for (int position = 0; position < PAIRS; position++) begin
+        live_count_r[position]  <= '0;
+        moved_count_r[position] <= '0;
+      end
     end else begin
-      refs_r <= refs;
+      for (int position = 0; position < PAIRS; position++) begin
+        if (freed[position]) begin
+          live_count_r[position] <= '0;
+        end else begin
+          live_count_r[position] <= live_next[position];
+        end
+        if (moving[position]) begin
+          moved_count_r[position] <= live_next[position];
+        end else if (take_moved[position]) begin
+          moved_count_r[position] <= moved_count_r[position] - 1'b1;
+        end
+      end
     end
   end
 
-  assign {o_delayed_keep, o_prompt_keep} = refs_r | (r1_valid_r ? r1_pairs : '0) |
-                                           (r2_valid_r ? r2_pairs_r : '0);
+  always_ff @(posedge i_clk) begin
+    for (int lane = 0; lane < 2; lane++) begin
+      for (int entry = 0; entry < DEPTH; entry++) begin
+        if (moving[lane*DEPTH+entry]) begin
+          partner_member_r[lane*DEPTH+entry] <= i_free_member[lane];
+          partner_start_r[lane*DEPTH+entry]  <= i_free_start[lane];
+        end
+      end
+    end
+  end
+
+  // An entry may close unless an arrival naming it is still on its way in, or it has queued
+  // pairs while its store place is still taken by the single before it.
+  assign in_flight = (r1_valid_r ? r1_pairs : '0) | (r2_valid_r ? r2_pairs_r : '0);
+  assign {o_delayed_keep, o_prompt_keep} = in_flight | (live_held & moved_held);
 
   // Earlier single read
   always_ff @(posedge i_clk) begin
@@ -318,6 +382,7 @@ module cbd_sorter_records
   always_ff @(posedge i_clk) begin
     if (drain) begin
       s1_closed_r   <= head.closed;
+      s1_moved_r    <= |take_moved;
       s1_rec_r      <= head.payload[RECORD_W-1:0];
       s1_slot_r     <= head.slot;
       s1_index_r    <= lowest_index;
@@ -329,8 +394,19 @@ module cbd_sorter_records
 
   assign s1_delayed = s1_index_r[PAIR_INDEX_W-1];
   assign s1_entry   = s1_index_r[PAIR_INDEX_W-2:0];
-  assign s1_earlier = s1_delayed ? i_delayed_members[s1_entry] : i_prompt_members[s1_entry];
-  assign s1_start   = s1_delayed ? i_delayed_starts[s1_entry] : i_prompt_starts[s1_entry];
+
+  always_comb begin
+    if (s1_moved_r) begin
+      s1_earlier = partner_member_r[s1_index_r];
+      s1_start   = partner_start_r[s1_index_r];
+    end else if (s1_delayed) begin
+      s1_earlier = i_delayed_members[s1_entry];
+      s1_start   = i_delayed_starts[s1_entry];
+    end else begin
+      s1_earlier = i_prompt_members[s1_entry];
+      s1_start   = i_prompt_starts[s1_entry];
+    end
+  end
 
   always_comb begin
     s1_rec           = '0;
@@ -415,10 +491,21 @@ module cbd_sorter_records
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_start)
       (level_r == '0) |-> (used_r == '0));
 
-  // The entry read this cycle was still named in the queue when its close could have issued
-  a_read_entry_kept :
+  a_pair_counted :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_start)
-      s1_valid_r && !s1_closed_r |-> refs_r[s1_index_r]);
+      arrival_pair |-> (|(lowest & (live_held | moved_held))));
+
+  a_free_not_named_in_flight :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_start)
+      (freed & in_flight) == '0);
+
+  a_move_to_free_place :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_start)
+      (moving & moved_held) == '0);
+
+  a_counts_clear_when_empty :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_start)
+      (level_r == '0) |-> ((live_held | moved_held) == '0));
 
   // Losses leave every fourth cycle at the latest, far below the count width
   a_loss_fits :

@@ -37,7 +37,7 @@ module cbd_sorter_window
     input  clock_t                              i_latch_clock,
     input  era_t                                i_latch_era,
 
-    // No room for the records of another close, and entries whose arrival records are queued
+    // No room for the records of another close, and entries that must not close yet
     input  logic                                i_hold,
     input  logic [DEPTH-1:0]                    i_keep,
 
@@ -56,6 +56,10 @@ module cbd_sorter_window
     output member_t                             o_members [DEPTH],
     output clock_t                              o_starts [DEPTH],
     output logic [DEPTH-1:0]                    o_live,
+    output logic                                o_free,
+    output logic [$clog2(DEPTH)-1:0]            o_free_index,
+    output member_t                             o_free_member,
+    output clock_t                              o_free_start,
 
     // Close results
     output stream_event_t                       o_outcome,
@@ -128,6 +132,7 @@ module cbd_sorter_window
   logic                                     k2_valid_r;
   index_t                                   k2_index_r;
   member_t                                  k2_member_r;
+  clock_t                                   k2_start_r;
   partner_t                                 k2_best_r;
   index_t                                   k2_best_index_r;
   logic                                     k2_best_entry_r;
@@ -338,6 +343,7 @@ module cbd_sorter_window
   always_ff @(posedge i_clk) begin
     k2_index_r      <= k1_index_r;
     k2_member_r     <= k1_member;
+    k2_start_r      <= start_r[k1_index_r];
     k2_best_r       <= k1_best;
     k2_best_index_r <= best_index_r[k1_index_r];
     k2_best_entry_r <= best_entry_r[k1_index_r];
@@ -424,6 +430,11 @@ module cbd_sorter_window
   assign o_starts  = start_r;
   assign o_live    = live_r;
 
+  assign o_free        = k2_valid_r;
+  assign o_free_index  = k2_index_r;
+  assign o_free_member = k2_member_r;
+  assign o_free_start  = k2_start_r;
+
 `ifndef SYNTHESIS
   a_depth_power_of_two :
   assert property (@(posedge i_clk) (DEPTH & (DEPTH - 1)) == 0);
@@ -447,7 +458,7 @@ module cbd_sorter_window
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_start)
       k1_valid_r |-> !candidate[k1_index_r]);
 
-  // An entry named by a queued record never enters the close pipeline
+  // An entry held by the record queue never enters the close pipeline
   a_kept_entry_not_closing :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_start)
       (!k1_valid_r || !i_keep[k1_index_r]) && (!k2_valid_r || !i_keep[k2_index_r]));

@@ -769,17 +769,18 @@ module tb_cbd_sorter;
   endfunction
 
   // Hazards the cases must reach, counted in cycles over the whole run
-  localparam int HAZARDS = 14;
+  localparam int HAZARDS = 15;
   string hazard_names[HAZARDS] = '{
       "delayed window moved in", "delayed window buffer full", "delay line full",
       "delayed window out of order", "prompt window full", "wait for a prompt close",
       "wait for a delayed close", "second due delayed window", "pair count spilled",
       "share held for the port", "close held for record room", "stream era stepped",
-      "apply marker left", "close held for a queued record"};
+      "apply marker left", "close held for a queued record", "earlier single moved to store"};
   int hazard_cycles[HAZARDS];
   logic [HAZARDS-1:0] hazard_now;
 
   assign hazard_now = {
+      |u_dut.u_records.moving,
       (u_dut.u_prompt.head_due && u_dut.prompt_keep[u_dut.u_prompt.issue_index]) ||
           (u_dut.u_delayed.head_due && u_dut.delayed_keep[u_dut.u_delayed.issue_index]),
       u_dut.marker_emit && u_dut.w_item_r.kind == ITEM_APPLY,
@@ -1028,21 +1029,31 @@ module tb_cbd_sorter;
     run_case(0, 1);
   endtask
 
-  // Arrivals with six to ten pairs each, one every `spacing` items. Each single pairs with the
-  // singles of the last 16 ns, and the first LEAD_IN singles only fill the window. We work out
-  // the losses from our own pair counts and the arrival limit of 26 pairs, one leaving per cycle.
-  // The gaps are picked so that every count from 6 to 10 occurs and, six items apart, some
-  // arrivals fill the queue to exactly 26 and some would take it to exactly 27.
-  localparam int RECORD_QUEUE_PAIRS = 26;
+  // Arrivals with six to ten pairs each, one every 6 items. Each single pairs with the singles of
+  // the last 16 ns, and the first LEAD_IN singles only fill the window. We work out the losses from
+  // our own pair counts and the arrival limit of 58 pairs, one leaving per cycle. The gaps of the
+  // first case bring the queue to exactly 58 and never past it. Those of the second fill it to 58
+  // and then overrun it by exactly one pair, several times. The pairs wait long enough for their
+  // earlier singles to close and move to the partner store.
+  localparam int RECORD_QUEUE_PAIRS = 58;
+  localparam int RECORD_SPACING = 6;
   localparam int LEAD_IN = 6;
   localparam int RUN_SINGLES = 40;
   localparam int RATE_GAPS = LEAD_IN + RUN_SINGLES - 1;
 
-  task automatic case_record_rate(int spacing, string name, bit expect_loss);
-    int gaps[RATE_GAPS] = '{
-        112, 120, 101, 102, 141, 148, 131, 131, 132, 143, 143, 86, 97, 85, 87, 85, 96, 85, 91, 85,
-        88, 93, 117, 103, 118, 109, 133, 148, 148, 150, 87, 86, 85, 90, 99, 143, 154, 140, 144,
-        148, 144, 141, 125, 105, 122};
+  typedef int rate_gaps_t[RATE_GAPS];
+
+  localparam rate_gaps_t GAPS_WITHIN = '{
+      112, 120, 101, 102, 141, 98, 117, 128, 121, 98, 148, 99, 101, 116, 111, 106, 153, 92, 98, 145,
+      124, 91, 134, 97, 126, 128, 153, 91, 96, 125, 91, 113, 148, 139, 111, 123, 93, 98, 143, 102,
+      104, 152, 132, 95, 120};
+  localparam rate_gaps_t GAPS_OVER = '{
+      112, 120, 101, 102, 141, 93, 93, 86, 92, 93, 116, 111, 105, 151, 134, 85, 102, 109, 131, 104,
+      105, 93, 90, 104, 98, 132, 128, 104, 87, 134, 112, 104, 123, 125, 102, 125, 103, 86, 103, 150,
+      129, 93, 85, 150, 145};
+
+  task automatic case_record_rate(rate_gaps_t gaps, string name, bit expect_loss);
+    int spacing = RECORD_SPACING;
     int single_items[$];
     longint unsigned t;
     int level;
@@ -1139,11 +1150,10 @@ module tb_cbd_sorter;
       $display("FAIL sorter %s: %0d pairs lost, expected %0d", name, lost, expected_lost);
       errors++;
     end
-    if ((expect_loss == (expected_lost == 0)) || (expect_loss && (filled == 0 || overran == 0)))
-    begin
+    if ((expect_loss == (expected_lost == 0)) || filled == 0 || (expect_loss && overran == 0)) begin
       $display("FAIL sorter %s: the case was meant to %s", name,
                expect_loss ? "fill the queue to its limit and overrun it by one" :
-                             "stay within the queue");
+                             "fill the queue to its limit and stay within it");
       errors++;
     end
     $display("record rate %s: one single every %0d cycles, %0d pairs, %0d lost, %0d expected", name,
@@ -1299,8 +1309,8 @@ module tb_cbd_sorter;
     case_all_pairs_16ns();
     case_rejects();
     case_spill();
-    case_record_rate(10, "record_rate_within", 1'b0);
-    case_record_rate(6, "record_rate_over", 1'b1);
+    case_record_rate(GAPS_WITHIN, "record_rate_within", 1'b0);
+    case_record_rate(GAPS_OVER, "record_rate_over", 1'b1);
     case_era_jumps();
     case_random(POLICY_DISCARD, "random_discard", 1001, 20);
     case_random(POLICY_HIGHEST, "random_highest", 1002, 0);
