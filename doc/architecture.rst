@@ -175,18 +175,29 @@ stream and a stall there would never end.
 Pair records go through a record queue that sends one record per cycle to the DMA and never waits for
 it. Under all pairs a single can pair with every open prompt and delayed window at once, so we don't build
 its records when it arrives. The queue takes the arrival as one entry, holding the window entry flags of
-its pairs and its own fields, and the output stage builds one record per cycle from the head entry. It
-reads the earlier single straight from its window entry, so the window does not issue that entry's close
-while a queued arrival still names it. The held close only delays outcomes. It holds up the stream only
-when a window buffer is full and its oldest close is the one held. A record formed at a close is a queue
-entry of its own.
+its pairs and its own fields, and the output stage builds one record per cycle from the head entry. A
+record formed at a close is a queue entry of its own.
+
+The output stage reads the earlier single of a pair from its window entry while that entry is open. Every
+window entry has a count of the queued pairs that name it. When an entry with a nonzero count closes, its
+fields (the single and its window start) are copied into the partner store, which has one place per window
+entry, and the count moves with them. The pairs then read the store, and the window entry is free for the
+next single at once. The queue is in order, so every pair of the moved single leaves before any pair of the
+single that opens next in the same entry. A second close in the same entry waits only while the single
+before it still has pairs in the store, and a close also waits for at most two cycles while an arrival that
+names the entry is on its way in. Such a held close delays outcomes, and it holds up the stream only when a
+window buffer is full and its oldest close is the one held. Note that this needs a pair to wait longer
+than the window takes to open a whole buffer of singles after the moved one, which a queue draining one pair
+per cycle rarely allows.
 
 A count of the pairs held decides in one cycle whether an arrival is kept, and an arrival is kept or lost
-whole, so losses follow from the pairs ahead of it as the interface specification states. The queue has 32
-entries, and no entry holds fewer than one pair. Arrivals may fill all but six pairs. The six are kept for
-close records on their way in, up to three from each window, because a record enters two cycles after its
-close issues and the level lags a cycle. Only closes under ``discard`` and ``highest`` form records, so only
-they wait while the arrivals' share is full. A close under ``all`` has no record to wait for.
+whole, so losses follow from the pairs ahead of it as the interface specification states. The queue has 64
+entries in four banks, so the three writes of a cycle (two close records and an arrival) always go to
+different banks and every bank stays small enough for flops. No entry holds fewer than one pair. Arrivals
+may fill all but six pairs (58). The six are kept for close records on their way in, up to three from each
+window, because a record enters two cycles after its close issues and the level lags a cycle. Only closes
+under ``discard`` and ``highest`` form records, so only they wait while the arrivals' share is full. A close
+under ``all`` has no record to wait for.
 
 Output DMA
 ----------

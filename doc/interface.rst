@@ -380,16 +380,17 @@ Under ``all``, a pair is formed as soon as its later single arrives, so one arri
 and delayed pairs in the same cycle. Under ``discard`` and ``highest``, the pair is formed when the window is
 resolved. The sorter sends one pair record per cycle towards the list-mode ring and never waits for the host.
 
-Pairs formed at arrival wait in the sorter's record queue, which arrivals may fill up to 26 pairs (the arrival
+Pairs formed at arrival wait in the sorter's record queue, which arrivals may fill up to 58 pairs (the arrival
 limit). In every cycle in which the queue holds a pair, one pair leaves it. The pairs of one arrival are then
-kept together if, added to the pairs the queue still holds, they make 26 or fewer. Otherwise every pair of
-that arrival is lost and counted under ``lost_buffer`` in the frame of its own earlier single.
+kept together if, added to the pairs the queue still holds, they make 58 or fewer. Otherwise every pair of
+that arrival is lost and counted under ``lost_buffer`` in the frame of its own earlier single. The limit
+holds however long a pair waits, also after the window of its earlier single has closed.
 
 Pairs formed at a window close are never lost. A close that can form a record (``discard`` or ``highest``)
 issues only while the queue holds fewer pairs than the arrival limit, and its record enters the queue two
 cycles after the close issues. A close record counts towards the pairs held from the cycle it enters the
-queue, ahead of an arrival in the same cycle. Closes under ``all`` form no records and never wait for the
-queue. Close records and arrival pairs share the queue only after an apply that changes the policy, while
+queue, ahead of an arrival in the same cycle. Closes under ``all`` form no records and never wait for room in
+the queue. Close records and arrival pairs share the queue only after an apply that changes the policy, while
 windows opened under the old policy close. An arrival can then be kept against a level that does not yet
 include up to six close records on their way in, so the queue can hold up to six pairs more than the arrival
 limit.
@@ -397,10 +398,10 @@ limit.
 Cycles are counted where the sorter pairs the singles. The sorter takes at most one stream item per cycle,
 so a single that comes k items after another arrives at least k cycles after it. If the queue holds L pairs
 after an arrival, the next arrival d cycles later finds max(L - d, 0) pairs held. No pair is lost while
-every arrival forms at most 26 pairs and comes at least as many cycles after the previous pair-forming
+every arrival forms at most 58 pairs and comes at least as many cycles after the previous pair-forming
 arrival as that one formed pairs. For example, arrivals with 10 pairs every 10 cycles lose nothing.
-Arrivals with 10 pairs every 8 cycles find 0, 2, 4 and so on up to 16 pairs held, so the first nine are
-kept and then every fifth arrival is lost, starting with the tenth.
+Arrivals with 10 pairs every 8 cycles find 0, 2, 4 and so on up to 48 pairs held, so the first 25 are
+kept. The 26th finds 50 pairs held and is lost, and from then on every fifth arrival is lost.
 
 Statistics count pairs, not records: every accepted pair counts, whether its record is written or lost.
 

@@ -57,6 +57,9 @@ module cbd_sorter_records
   localparam int ENTRY_W = $clog2(DEPTH);
   localparam int PAIR_COUNT_W = $clog2(PAIRS + 1);
   localparam int QPTR_W = $clog2(QUEUE_DEPTH);
+  localparam int BANKS = 4;
+  localparam int BANK_W = $clog2(BANKS);
+  localparam int BANK_DEPTH = QUEUE_DEPTH / BANKS;
   localparam int LEVEL_W = $clog2(QUEUE_DEPTH + 1);
   localparam int SOURCE_W = $clog2(SOURCES + 1);
   localparam int PAYLOAD_W = (RECORD_W > 2 * PAIRS) ? RECORD_W : 2 * PAIRS;
@@ -100,7 +103,7 @@ module cbd_sorter_records
   logic [NUM_SLOTS-1:0][LOST_COUNT_W-1:0] lost_now;
 
   // Queue
-  entry_t                              queue_r [QUEUE_DEPTH];
+  entry_t [BANKS-1:0]                  bank_head;
   logic [QUEUE_DEPTH-1:0]              used_r;
   logic [QPTR_W-1:0]                   wr_ptr_r;
   logic [QPTR_W-1:0]                   rd_ptr_r;
@@ -121,8 +124,10 @@ module cbd_sorter_records
   logic [PAIRS-1:0]                    freed;
   logic [PAIRS-1:0]                    moving;
   logic [PAIRS-1:0][LEVEL_W-1:0]       live_next;
-  member_t                             partner_member_r [PAIRS];
-  clock_t                              partner_start_r [PAIRS];
+  member_t                             prompt_partner_r [DEPTH];
+  clock_t                              prompt_start_r [DEPTH];
+  member_t                             delayed_partner_r [DEPTH];
+  clock_t                              delayed_start_r [DEPTH];
 
   // Head
   logic                                drain;
@@ -244,16 +249,24 @@ module cbd_sorter_records
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    for (int source = 0; source < SOURCES; source++) begin
-      if (push[source]) begin
-        queue_r[push_ptr[source]] <= push_entry[source];
+  // Consecutive entries sit in different banks, so the three writes of a cycle never meet and
+  // no bank grows past the size we keep in flops.
+  for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
+    entry_t entries_r[BANK_DEPTH];
+
+    always_ff @(posedge i_clk) begin
+      for (int source = 0; source < SOURCES; source++) begin
+        if (push[source] && push_ptr[source][BANK_W-1:0] == BANK_W'(bank)) begin
+          entries_r[push_ptr[source][QPTR_W-1:BANK_W]] <= push_entry[source];
+        end
       end
     end
+
+    assign bank_head[bank] = entries_r[rd_ptr_r[QPTR_W-1:BANK_W]];
   end
 
   // Head entry, one pair a cycle in entry order
-  assign head          = queue_r[rd_ptr_r];
+  assign head          = bank_head[rd_ptr_r[BANK_W-1:0]];
   assign head_pairs    = head.payload[PAIRS-1:0];
   assign head_multiple = head.payload[2*PAIRS-1:PAIRS];
   assign remaining     = head_pairs & ~done_r;
@@ -355,12 +368,14 @@ module cbd_sorter_records
   end
 
   always_ff @(posedge i_clk) begin
-    for (int lane = 0; lane < 2; lane++) begin
-      for (int entry = 0; entry < DEPTH; entry++) begin
-        if (moving[lane*DEPTH+entry]) begin
-          partner_member_r[lane*DEPTH+entry] <= i_free_member[lane];
-          partner_start_r[lane*DEPTH+entry]  <= i_free_start[lane];
-        end
+    for (int entry = 0; entry < DEPTH; entry++) begin
+      if (moving[entry]) begin
+        prompt_partner_r[entry] <= i_free_member[0];
+        prompt_start_r[entry]   <= i_free_start[0];
+      end
+      if (moving[DEPTH+entry]) begin
+        delayed_partner_r[entry] <= i_free_member[1];
+        delayed_start_r[entry]   <= i_free_start[1];
       end
     end
   end
@@ -396,9 +411,12 @@ module cbd_sorter_records
   assign s1_entry   = s1_index_r[PAIR_INDEX_W-2:0];
 
   always_comb begin
-    if (s1_moved_r) begin
-      s1_earlier = partner_member_r[s1_index_r];
-      s1_start   = partner_start_r[s1_index_r];
+    if (s1_moved_r && s1_delayed) begin
+      s1_earlier = delayed_partner_r[s1_entry];
+      s1_start   = delayed_start_r[s1_entry];
+    end else if (s1_moved_r) begin
+      s1_earlier = prompt_partner_r[s1_entry];
+      s1_start   = prompt_start_r[s1_entry];
     end else if (s1_delayed) begin
       s1_earlier = i_delayed_members[s1_entry];
       s1_start   = i_delayed_starts[s1_entry];
@@ -472,7 +490,8 @@ module cbd_sorter_records
 
 `ifndef SYNTHESIS
   a_queue_depth_power_of_two :
-  assert property (@(posedge i_clk) (QUEUE_DEPTH & (QUEUE_DEPTH - 1)) == 0);
+  assert property (@(posedge i_clk) (QUEUE_DEPTH & (QUEUE_DEPTH - 1)) == 0 &&
+      QUEUE_DEPTH >= BANKS && BANKS >= SOURCES);
 
   a_level_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_start)
