@@ -529,6 +529,9 @@ module cbd_sorter
 
   assign o_rec = rec;
 
+  // Every join loads the share registers, empty or not, to keep the wide OR of the shares off the
+  // path from the delayed window move. A join comes only while no share is held over, so an empty
+  // load loses nothing.
   cbd_sorter_stats #(
       .DEPTH(WINDOW_DEPTH)
   ) u_stats (
@@ -538,7 +541,7 @@ module cbd_sorter
       .i_single         (final_join),
       .i_module         (w_item_r.member.hit.module_id),
       .i_slot           (w_item_r.member.slot),
-      .i_shares         (final_join && ((|prompt_shares) || (|delayed_shares))),
+      .i_shares         (final_join),
       .i_prompt_shares  (prompt_shares),
       .i_delayed_shares (delayed_shares),
       .i_prompt_flush   (p_stat_flush),

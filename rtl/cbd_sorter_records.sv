@@ -514,6 +514,10 @@ module cbd_sorter_records
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_start)
       arrival_pair |-> (|(lowest & (live_held | moved_held))));
 
+  a_window_read_live :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_start)
+      (take_live & ~live_held) == '0);
+
   a_free_not_named_in_flight :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_start)
       (freed & in_flight) == '0);
