@@ -761,7 +761,9 @@ which checks TREADY against reset, run and link enable on every cycle. M012 and 
 cycle after start.
 
 M024 was retired when the record queue was redesigned, because its per-slot loop left the file, and M031
-was drawn in its place. M019 has moved with the same redesign and is found by its text.
+was drawn in its place. M019 has moved twice with the record queue. Its text now stands three times in the file, so its line
+column follows the loop it was drawn on, the loss counter sweep, and the runner picks the copy nearest
+that line.
 
 Results of ``make mutants`` on the current tree, run as ``make mutants MUTANT_ARGS="-j 1 --build-jobs 3"``
 (59 minutes with one mutant at a time):
