@@ -200,10 +200,11 @@ requirements, the plan and the changed specification.
      - Under ``all`` with the reset acceptance table (every pair accepted) at the reference load, clusters
        of singles fill the 26-pair arrival share of the record queue, so some arrivals lose their records.
      - serious
-     - None yet (known issue). A share of 56 pairs would suffice, but arrivals waiting that long keep their
-       window entries open and overrun the 32-entry window at the stress load. Closes that form no record
-       (under ``all``) no longer wait for queue room.
-     - ``throughput_ref_all_table`` (known-failing)
+     - A closing window entry whose single still has pairs in the queue moves that single to a partner
+       store, so a queued pair no longer keeps its window entry. The queue has 64 entries and an arrival
+       limit of 58 pairs.
+     - ``throughput_ref_all_table``, the within and over rate cases of the ``sorter`` unit test,
+       ``dense_partners_below``, ``stress_all_*``
    * - R5
      - With the reset values of ``LATENESS`` and ``SILENT_TIMEOUT`` a lagging link freezes W long enough for
        healthy links at 8 Mcps to overflow.
