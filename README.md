@@ -39,15 +39,16 @@ and the busy ticks of every stage. Pairs and frame records go to two host rings 
 - Link ingress per module: word parsing, 56-bit time extension (nearest local time until the first epoch
   word), order and malformed checks, a 64-word FIFO in a RAM wrapper with heartbeat and single holding
   registers, silence that only accepted words end, lagging links that stop holding the watermark after
-  `SILENT_TIMEOUT`, and lane events with their frame slots.
-- Watermark merge: leaves with late tokens and clamps, a tree of 2-way nodes on 37-bit keys at one item
+  `SILENT_TIMEOUT`, words far ahead of local time refused as order errors, lane events with their frame
+  slots, and a stop cut that files late words and earlier ahead-stamped drops in the last frame.
+- Watermark merge: leaves with late tokens and clamps at half the key window, a tree of 2-way nodes on 37-bit keys at one item
   per cycle, a root that checks lateness on the full key, tags frames and inserts the apply and close
   markers behind their own watermarks, and an end of stream at a stop that drains the merge before the
   last close.
 - Coincidence sorter: qualification, a prompt sliding window and a delayed sliding window fed by a delay
   line, the discard, all-pairs and highest-energy policies, the module-pair acceptance table, exact
-  outcome flags, and a record queue that keeps or loses an arrival's pairs whole and never stalls the
-  stream for the host.
+  outcome flags, and a 64-entry record queue with a partner store that keeps or loses an arrival's pairs
+  whole, frees window entries at close and never stalls the stream for the host.
 - Accountant: time base, frame sequencer with descriptors and rebinding, the two-step close, a frame view
   cut at the stop time, busy ticks filed by the local time of their own cycle, and lane-fed, stream-fed
   and global counters in swept two-bank RAMs.
@@ -112,59 +113,50 @@ Figures are in cycles from simulation unless a unit is given. Each names the tar
 
 Each line is a missed target, a failing check, a weakness or a feature not yet built.
 
-1. Under `all` with the reset acceptance table (every pair accepted) at the reference load, clusters of
-   singles overrun the 26-pair arrival share of the record queue and some arrivals lose their records,
-   counted under `lost_buffer` (`throughput_ref_all_table`, known-failing). A share of about 56 pairs
-   would be needed, but arrivals waiting that long keep their window entries open and overrun the
-   32-entry window at the stress load. The reference scan with the ring acceptance table loses nothing.
-2. A word held by a detector across a stop and a time reload is taken first in the next run, extended far
-   ahead of local time, and becomes the link's order reference, so that link's singles count `order` for
-   up to seconds. No fix yet.
-3. At a stop, a drop or the dead ticks of a word taken more than 3 cycles before the stop and stamped 4 or
-   more ticks ahead of local time can count in a frame that is never written. Words taken in the last 3
-   cycles are cut correctly (`stop_edge_words`).
-4. The reset values of `LATENESS` (1024) and `SILENT_TIMEOUT` (4096) let a lagging link freeze W long
+1. At a stop, a drop filed before the stop in the last frame itself keeps its own outcome (`overflow` or
+   `order`) even when it is stamped at or after the stop time, where the specification says `range`. Drops
+   and dead ticks filed in the frame after the last frame are filed again in the last frame
+   (`stop_far_words`). A link refiles one drop per cycle, so many ahead-stamped drops lengthen the stop.
+2. The reset values of `LATENESS` (1024) and `SILENT_TIMEOUT` (4096) let a lagging link freeze W long
    enough for healthy links at 8 Mcps to overflow. The specification states the FIFO budget, and the
    scenarios use `SILENT_TIMEOUT` 1024. Heartbeats also take FIFO entries.
-5. The sorter sustains about 0.75 items per cycle when every item is a qualified single with uniform gaps
-   (about 0.67 expected with Poisson gaps), because the window stage moves one delayed window per cycle.
-   The reference scan (0.57 per cycle) is met, but the sorter refuses the merge often, so most singles of
-   every scenario see a sorter stall. Every single still meets the latency bound in the reference scan.
-6. The testbench asserts the latency bound per single only on singles whose links were timely and whose
-   sorter was ready, which is a small share of the singles. The checker's latency check covers every
-   single, stalls included. Ingress drops and late singles are counted but not timed. `stress_all_16ns`
-   reaches 1,921 cycles with the sorter stalled, outside the premise of the bound.
-7. FIFO-full and sorter stall ticks follow an exact rule of the specification, but no standing test
-   compares them with an independent count. A one-off per-cycle probe matched every frame of `overflow`
-   and `dma_backpressure_50`.
-8. `reset_first_cycle` has AXI4 bursts outstanding at its reset only because of its seed's DMA timing. A
-   change in DMA timing can move the write window and fail it without a design fault.
-9. The decay factor assumes the frame start within 2^48 ticks (7.2 days) of `T_REF`, so 0 to 32
+3. The sorter sustains about 0.75 items per cycle when every item is a qualified single with uniform gaps
+   (about 0.67 with Poisson gaps), because the window stage moves one delayed window per cycle. The
+   reference scan (0.57 per cycle) is met, but the sorter refuses the merge often. A second window move
+   per cycle would give about 0.86 in a quick simulation, but it sits on the sorter's slowest path.
+4. The release bound holds only with no link silent, every link that is not lagging within `LATENESS`,
+   and the sorter ready. Outside the `latency` scenarios the testbench therefore asserts it on few singles
+   (none in `overflow`, under 0.1% in `stress_all_*`). In `poisson_basic_*` and `throughput_ref_*` it
+   asserts 99.8% to 100%, stalled singles included. Ingress drops and late singles are counted but not
+   timed. `stress_all_16ns` reaches 2,013 cycles with the sorter stalled.
+5. Under `all`, a window close is still held while an arrival naming its entry is being admitted, or while
+   the previous single of the same entry still has pairs in the partner store. How often this delays
+   outcomes at the top level is not measured. The conservation simulation waits 128 cycles after W passes
+   and saw at most 52 (67 with a full queue in the sorter unit harness).
+6. The record queue (64 entries in four banks of 16) and the partner store are flops, so
+   `cbd_sorter_records` at the large size has about 19,100 flops against 6,700 before the partner store.
+7. The decay factor assumes the frame start within 2^48 ticks (7.2 days) of `T_REF`, so 0 to 32
    half-lives holds only for half-lives up to 5.4 h.
-10. Every proof is bounded (depths in the formal proofs document) and none reaches a drained state. The
-    merge proofs run on a 16-bit time base (`CBD_NARROW_TIME` in `rtl/cbd_pkg.sv`), so at 56 bits the
-    merge is only simulated.
-11. Mutants: M018 (the apply marker one decision late, which no rule of the specification bounds) and
-    M031 (era step sign in `cbd_sorter_qual`) survive with no test or proof yet. They are listed as known
-    in `dv/mutants/waivers.tsv` and do not fail `make mutants`. M019 and M030 are proved equivalent with
-    Yosys equivalence checking (`dv/mutants/prove.py`), not eqy, which did not finish on these modules.
-    M005 and M027 are waived with their reasons. M024 was retired because its line left with the record
-    queue redesign, and M031 was drawn in its place.
-12. Layout: only the ingress passes `make pnr` (routed, no DRC violation, no negative setup or hold
-    slack at WC and BC). Its first layout, before `HOLD_SLACK_MARGIN` = 20 ps, missed hold at BC by
-    7.7 ps on the address pins of its FIFO macro. Decay was stopped in detailed routing after 90 minutes
-    with 8,378 violations left in the first optimization pass. Ctrl, dma and the reduced merge, acct,
-    frame_stats and sorter have not been laid out, and `make pnr` has not run as a whole.
-13. The large build as a whole has not been synthesized: abc passed 11 GB on this machine and was stopped.
-    Paths between units of the large build are timed only in the small build.
-14. The fakeram and fakeregfile macros have one library (0.7 V, 25 C), so macro timing is not checked at
+8. Every proof is bounded (depths in the formal proofs document) and none reaches a drained state. The
+   merge proofs run on a 16-bit time base (`CBD_NARROW_TIME` in `rtl/cbd_pkg.sv`), so at 56 bits the
+   merge is only simulated.
+9. Mutants: M018 (the apply marker one decision late) survives. No rule of the specification bounds it,
+   and `dv/mutants/prove.py` shows it is not equivalent at the merge root, so it is listed as known in
+   `dv/mutants/waivers.tsv` and does not fail `make mutants`. M031 (era step sign in `cbd_sorter_qual`)
+   is killed by the `sorter_qual` unit test on the stage's stream clock, but was not shown to change a
+   result at the block's ports. M019 and M030 are proved equivalent with Yosys (`equiv_simple`,
+   `equiv_induct`), not eqy, which did not finish on these modules. M005 and M027 are waived.
+10. The Murphi pipeline model has a one-stage leaf and root instead of the RTL's leaf queue and compare
+    stages and the root's queues and output FIFO, so its release bound (6) and hold bound (7) hold for that
+    pipeline only. The lagging counterexample comes from the watermark model.
+11. Two rules that the models had to decide are not in the specification: a far single waiting at a stop
+    always lies after the stop time (true at full scale, not on the 16-bit base of the proofs), and the
+    silent bound of a lagging link is offered when its leaf is empty even if its FIFO still holds words.
+    No path was found in the RTL where the second one loses a single.
+12. The fakeram and fakeregfile macros have one library (0.7 V, 25 C), so macro timing is not checked at
     either corner's own conditions.
-15. The gate-level test drives register accesses only, at about 2 cycles per second in Icarus.
-16. The Murphi pipeline model has neither lagging links nor the stop rule, and the watermark model counts
-    a far single at a stop only from the stop time.
-17. `formal_sim` and `formal_sim_seed6` are known-failing: the conservation check in simulation fires
-    `a_outcomes_drained` with some random streams (seed 6, and the stream drawn in the coverage build),
-    while seed 1 passes in `make test`. The cause, design or harness, is not found. The bounded proofs of
-    `make formal` pass.
-18. `make mutants`, `make coverage` and `make formal` bring `.ci/run` to about 50 minutes on an 8-core
+13. The gate-level run drives register accesses only (Icarus, about 3 cycles per second). The singles
+    scenario `gate_singles` passes on the RTL, but a Verilator build of the small-build netlist did not
+    finish its front end in 25 minutes, so no traffic has run at gate level.
+14. `make mutants`, `make coverage` and `make formal` bring `.ci/run` to about 50 minutes on an 8-core
     machine under load, above the half-hour aim.
