@@ -95,16 +95,20 @@ Figures are in cycles from simulation unless a unit is given. Each names the tar
 | Decision latency of every single, 32 links, reference scan | `make test` (`throughput_ref_*`) | 784 to 839 cycles |
 | Decision latency, 1 ms frames at 8 Mcps on all 32 links of the large build, 4 frames | `make full-frames` | 880 cycles, 778,369 singles counted |
 | Reference scan, 32 links, every policy, memory ready and stalling 10% | `make test` (`throughput_ref_*`) | no single or record lost |
+| Reference load under `all` with every pair accepted | `make test` (`throughput_ref_all_table`) | no single or record lost |
 | Busy ticks (silent, DMA stall, ASIC dead) per frame against the model | `make test` | exact in every scenario |
+| FIFO-full and sorter stall ticks per frame against the testbench's own per-cycle count | `make test` | equal in every frame of every top-level scenario, to the tick in `overflow` (3,720), `dma_backpressure_50`, `stress_all_4ns`, `throughput_ref_all` |
 | DMA list-mode throughput into a memory that accepts every beat | `make test` (`dma`) | 1.00 records per cycle |
 | Decay factor relative error against float64, 0 to 32 half-lives | `make test` (`decay`) | below 2^-23.17 |
 | Sorter throughput with every item a qualified single | `make test` (`sorter`) | about 0.75 items per cycle |
-| Line and branch coverage, large build | `make coverage` | 97.4% of lines, 97.3% of branches, every cover point hit |
-| Line and branch coverage, small build | `make coverage` | 98.4% of lines, 98.4% of branches, every cover point hit |
+| Line and branch coverage, large build | `make coverage` | 97.5% of lines, 97.4% of branches, all 18 cover points hit |
+| Line and branch coverage, small build | `make coverage` | 98.5% of lines, 98.4% of branches, all 18 cover points hit |
 | Conservation, 4 links, 4-entry window (chain, sorter, merge, ingress) | `make formal` | bounded, depths 15, 14, 17, 16 |
-| Merge in key order, nothing lost or doubled, released within 18 cycles once W passes, 4 links | `make formal` | bounded, depth 20, 16-bit time base |
+| Merge in key order, nothing lost or doubled, released within 18 cycles once W passes, 4 links | `make formal` | bounded, depth 20, 16-bit time base, far-ahead limit 2^6 units |
 | No pair both prompt and delayed, 4 links, 4-entry window | `make formal` | bounded, depth 18 |
-| Mutants | `make mutants` | 24 killed, 2 proved equivalent, 2 waived, 2 known survivors (M018, M031), 1 retired (M024) |
+| Mutants | `make mutants` | 25 killed, 2 proved equivalent, 2 waived, 1 known survivor (M018), 1 retired (M024) |
+| Conservation in simulation, every outcome within 128 cycles of W passing | `make test` (`formal_sim*`) | longest wait 52 cycles (`formal_sim_seed35`) |
+| Murphi models, 15 configurations | `make model` | pass in 16 minutes on one thread, up to 7,171,213 states |
 | Worst setup slack after synthesis, slow corner, 450 MHz: small build whole, and every unit of the large build | `make synth` | +126 ps (frame_stats) to +1,087 ps, small build +317 ps |
 | Ingress layout (large build), after extraction, 9,027 cells | `make pnr` | passes: routed, no DRC violation, setup +709.5 ps (WC) and +802.5 ps (BC), hold +59.2 ps (WC) and +10.6 ps (BC) |
 | Gate-level `regs_strobe` on the small build netlist, from X | `make gate` | passes, every control output known from the first edge out of reset |
