@@ -61,15 +61,15 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # The flow reports slack over both corners together, so we add one line per corner.
 export POST_FINAL_REPORT_TCL = $(CBD_ROOT)/syn/corner_report.tcl
 
-# The large build keeps its units apart through synthesis, so abc maps one unit at a time. Flat, abc
-# passed 11 GB. Only the unit tops are kept, because keeping every module above 2,000 cells cost the
-# small build 36% more cells and its sorter path 325 ps.
-CBD_UNIT_TOPS := cbd_merge$$cbd_top.u_merge cbd_sorter$$cbd_top.u_sorter cbd_acct$$cbd_top.u_acct \
-  cbd_frame_stats$$cbd_top.u_stats cbd_decay$$cbd_top.u_decay cbd_dma$$cbd_top.u_dma \
-  cbd_ctrl$$cbd_top.u_ctrl
-ifeq ($(DESIGN_NAME)-$(CBD_BUILD),cbd_top-large)
-  CBD_LINKS := 0 1 2 3 4 5 6 7 8 9 10 11 12 13 14 15 16 17 18 19 20 21 22 23 24 25 26 27 28 29 30 31
-  export SYNTH_KEEP_MODULES := $(CBD_UNIT_TOPS) \
+# Whole-block runs keep the unit tops apart through synthesis, so abc maps one unit at a time. Flat,
+# abc passed 11 GB on the large build. Keeping every module above 2,000 cells instead cost the small
+# build 36% more cells and its sorter path 325 ps.
+ifeq ($(DESIGN_NAME),cbd_top)
+  CBD_ALL_LINKS := 0 1 2 3 4 5 6 7 8 9 10 11 12 13 14 15 16 17 18 19 20 21 22 23 24 25 26 27 28 29 30 31
+  CBD_LINKS := $(wordlist 1,$(word 2,$(CBD_SIZES)),$(CBD_ALL_LINKS))
+  export SYNTH_KEEP_MODULES := cbd_merge$$cbd_top.u_merge cbd_sorter$$cbd_top.u_sorter \
+    cbd_acct$$cbd_top.u_acct cbd_frame_stats$$cbd_top.u_stats cbd_decay$$cbd_top.u_decay \
+    cbd_dma$$cbd_top.u_dma cbd_ctrl$$cbd_top.u_ctrl \
     $(foreach link,$(CBD_LINKS),cbd_link_ingress$$cbd_top.g_link[$(link)].u_ingress)
 endif
 
