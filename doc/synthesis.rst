@@ -2,10 +2,9 @@ Synthesis and timing
 ====================
 
 We synthesize the block with the stock OpenROAD flow scripts on ASAP7 and time the netlist at the
-slow corner before placement. The small build goes through whole, with its units kept apart as
-described below, and comes to about 517,000 cells. The large build as a whole comes to about a
-million cells by the sum of its units and has not finished on our shared machine, so it is covered
-unit by unit, each unit alone with the large build's parameters. Every run uses
+slow corner before placement. Both builds go through whole, with their unit tops kept apart as
+described below. The large build comes to about 1.08 million cells and the small one to about half a
+million. Every unit is also synthesized alone with the large build's parameters. Every run uses
 the same config (``syn/config.mk``) and constraints (``syn/constraint.sdc``). The same config drives
 the layouts of ``make pnr`` and the netlist of the small build is simulated by ``make gate``, both
 described further down.
@@ -30,9 +29,9 @@ machine stops on its own instead of starving the others.
    make synth SYNTH_RUNS=sorter:cbd_sorter:large
    make synth SYNTH_RUNS=top_large:cbd_top:large SYNTH_JOBS=1 SYNTH_MEMORY_GB=14
 
-The last line is the whole large build, which we start alone and in the background. The small
-build takes about half an hour and stays below 2 GB, and the large build is more than twice its
-size.
+The last line is the whole large build, which we start alone and in the background. It took
+102 minutes with a peak of 4.1 GB in Yosys. The small build takes about half an hour and stays below
+2 GB.
 
 Each run starts from an empty folder ``build/synth/<name>/``. Its reports are in
 ``reports/asap7/<name>/base/`` below that folder.
@@ -80,8 +79,8 @@ Flow settings
      - 1
    * - ``ADDER_MAP_FILE``
      - empty
-   * - ``SYNTH_HIERARCHICAL``, ``SYNTH_MINIMUM_KEEP_SIZE``
-     - 1 and 2000, for ``cbd_top`` only
+   * - ``SYNTH_KEEP_MODULES``
+     - The unit tops and every link ingress, for ``cbd_top`` only
    * - ``MACRO_PLACE_HALO``, ``GDS_ALLOW_EMPTY``
      - ``2 2``, ``fake.*``
    * - ``HOLD_SLACK_MARGIN``
@@ -94,15 +93,16 @@ time against 6.5 for the area script, and every run meets timing with the area s
 ``make synth ABC_AREA=0`` selects the speed script. The file list is ``rtl/cbd_common.f`` followed
 by every other ``rtl/cbd_*.sv``, packages first.
 
-A run of ``cbd_top`` keeps every module instance of more than about 2000 gate equivalents as a
-module of its own, so abc maps one unit at a time. Flat, abc on the large build grew past 11 GB. The
-price is that no logic is optimized across a kept boundary. In the small build 58 modules are kept
-below the top, among them every link ingress, every merge leaf and node, the two sorter windows and
-the sorter statistics. Kept apart, the pair record queue of the sorter is checked by the flow at its
-full 32 x 181 bits (5,792), which is above the flow's limit of 4096 bits for an inferred memory, so
-the flow stops at that check. For the small-build run below we raised ``SYNTH_MEMORY_MAX_BITS`` to
-8192 for that run alone, which only changes the check. The config keeps the default, so a plain
-``make synth`` of ``top_small`` stops there.
+A run of ``cbd_top`` keeps the unit tops (merge, sorter, accountant, frame statistics, decay, DMA,
+control and every link ingress) as modules of their own, so abc maps one unit at a time. Flat, abc on
+the large build grew past 11 GB. No logic is optimized across a kept boundary, but a unit top has
+registered ports on most of its paths, so little is lost there. An earlier rule kept every module of
+more than about 2000 gate equivalents, 58 of them in the small build, down to the merge nodes and the
+sorter windows. It cost the small build 36% more cells (516,570 against 380,022 flat) and 325 ps on
+the sorter path below, so we keep only the unit tops now.
+
+The flow stops when an inferred memory is over 4096 bits. Arrays over that size go through the RAM
+wrappers and become macros, so a run that stops there points at an array that should.
 
 Constraints
 -----------
@@ -144,13 +144,8 @@ Results
 -------
 
 Every figure below was measured by ``make synth`` at the slow corner (SS, 0.63 V, 100 C) before
-placement, on the RTL of this revision. Every unit meets timing, and the small build misses it by
-8.2 ps (see below). Slack is given overall and for paths between registers and macros only. The
-runs of ingress, decay, ctrl, dma, frame_stats and sorter were repeated on this RTL and gave the
-same figures to the last digit. Merge and acct were not repeated, and their rows come from the
-earlier run on the same RTL. The top_small row comes from the hierarchical run of
-``SYNTH_MEMORY_MAX_BITS=8192 make synth SYNTH_RUNS=top_small:cbd_top:small SYNTH_JOBS=1
-SYNTH_MEMORY_GB=8``.
+placement. Slack is given overall and for paths between registers and macros only. Not every row
+is on the RTL of this revision, and the paragraph after the tables says which are not.
 
 .. list-table::
    :header-rows: 1
@@ -236,6 +231,14 @@ SYNTH_MEMORY_GB=8``.
      - 70,687
      - -8.2
      - -8.2
+   * - top_large
+     - ``cbd_top``
+     - large
+     - 1,076,458
+     - 72
+     - 150,678
+     - 221
+     - 221
 
 The worst paths run between these points. Flop names are given without the suffix Yosys adds.
 
@@ -273,27 +276,41 @@ The worst paths run between these points. Flop names are given without the suffi
    * - top_small
      - ``u_sorter.w_latched_r`` to ``u_sorter.u_stats.shares_r[117]``
      - the same
+   * - top_large
+     - ``u_sorter.w_item_r[168]`` to ``u_sorter.u_stats.shares_r[214]``
+     - the same
+
+Which RTL each row was measured on:
+
+- ingress: this revision, 9,222 cells and +817 ps. The row above is from before the stop refile.
+- merge, sorter, acct, frame_stats, decay, dma, ctrl: the RTL before this round. Since then the sorter
+  gained the partner store (its record module went from about 6,700 to 19,100 flops), the accountant
+  the shared stop bank, and the merge the 2^30-unit limit. Decay, dma, ctrl and frame statistics are
+  unchanged.
+- top_small: the RTL before the partner store, with every module above 2000 gate equivalents kept,
+  so it has 58 kept boundaries. The path it fails on has since been shortened in the sorter (the
+  statistics take the final join alone), and it has not been synthesized again with either change.
+- top_large: the RTL before the partner store, with the unit tops kept as in ``syn/config.mk`` now.
+  Its record queue was then one array of 5,824 bits, so that run raised ``SYNTH_MEMORY_MAX_BITS`` to
+  8192. The queue is now four banks of 2,912 bits and needs no such setting.
 
 The unit runs took 2 to 18 minutes each, six at a time on a shared machine with 8 cores, and the
 sorter takes longest. The small build took 28 minutes alone on a loaded machine, 21 of them in Yosys
-with a peak of 1.7 GB.
+with a peak of 1.7 GB. The large build took 102 minutes alongside two layouts, 92 of them in Yosys
+with a peak of 4.1 GB. Its units in the netlist come to 225,923 cells of merge, 201,509 of frame
+statistics, 166,310 of sorter, 145,710 of accountant, 33,965 of DMA, 28,992 of control, 19,981 of
+decay and 7,891 to 7,961 per link ingress, with 34 cells at the top.
 
-The small build fails timing. Its worst slack is -8.2 ps on 60 endpoints, all of them between
-registers. Every failing path starts at ``u_sorter.w_latched_r`` and ends at one of the
-``u_sorter.u_stats.shares_r`` flops (bits 53 to 62 and 117 to 126 among the 20 worst). The path
-leaves the sorter for the delayed window (``u_sorter.u_delayed``), comes back through a chain of OR4
-and OR5 gates in the sorter, and enters the statistics, so it crosses three kept boundaries.
-Synthesized flat on the same RTL, the small build had 380,022 cells, 55,553 um^2 and 317 ps of slack
-on the same start and end points, in 62 minutes with a peak of 5.4 GB in abc. Only the hierarchy
-differs between the two runs (the memory limit is a check and changes no logic), so the 36% more
-cells and the lost slack come from the kept boundaries. We have not relaxed the clock or added an
-exception for this path.
+The large build meets timing with 221 ps to spare. Its worst path is the sorter's path into the
+statistics shares, as in the sorter run alone (255 ps), and no path between units comes close.
 
-The whole large build (``top_large``) has not finished. Run alone with ``SYNTH_MEMORY_GB=14``,
-Yosys got through generic synthesis and flop mapping in 21 minutes at 4.0 GB and then started abc
-on the whole netlist, which is the last large step. In 16 minutes abc grew to 11.3 GB and the
-machine, with a layout running, had 2 GB left, so we stopped the run there. Its netlist, area and
-timing are therefore not known.
+The small build fails timing by 8.2 ps on 60 endpoints, all of them between registers. Every failing
+path starts at ``u_sorter.w_latched_r`` and ends at one of the ``u_sorter.u_stats.shares_r`` flops.
+The path leaves the sorter for the delayed window (``u_sorter.u_delayed``), comes back through a
+chain of OR4 and OR5 gates in the sorter, and enters the statistics, so it crosses three of the 58
+kept boundaries of that run. Synthesized flat on the earlier RTL, the small build had 380,022 cells,
+55,553 um^2 and 317 ps of slack on the same start and end points. We have not relaxed the clock or
+added an exception for this path.
 
 Reading the figures
 -------------------
@@ -450,8 +467,18 @@ detailed routing, on a machine loaded with other jobs.
 
 Decay (large) was stopped in detailed routing after 90 minutes, with 8,378 violations left in the first
 optimization pass, so it counts as failed. It got the 20 ps margin from global routing on, and after global routing its worst slack
-over both corners was 491.7 ps for setup and 20.0 ps for hold, with 21,156 instances. Ctrl, dma and
-the four units at the reduced size have not been laid out.
+over both corners was 491.7 ps for setup and 20.0 ps for hold, with 21,156 instances.
+
+Decay was tried twice more, with the sparser floorplan of ``syn/config.mk`` (28% utilization, place
+density 0.45). Global routing had no overflow, and its worst slack over both corners was 566.8 ps for
+setup and 32.7 ps for hold. The first of these runs was killed by the kernel for memory after 60
+minutes of detailed routing, the second was stopped at 40% of the first optimization pass (2,085
+violations) to free memory. Ctrl (large) and frame_stats (reduced, 37,707 cells) were started in the
+same round. Ctrl finished its first detailed routing pass with 6,559 violations and had 3,419 left at
+60% of the second, at 9.7 GB, when both runs were lost with the shell that started them. Neither
+figure is a result. Dma and the reduced merge, acct and sorter have not been laid out. Two layouts
+beside a whole-block synthesis and the test suite did not fit in 23 GB, so ``make pnr`` keeps to one
+at a time.
 
 Gate-level simulation
 ---------------------
