@@ -743,7 +743,10 @@ column is changed to name it.
 
 A survivor that looks equivalent is proved with ``dv/mutants/prove.py <id>``. It applies the row to a copy
 of the one file and has Yosys check the mutated module against the unchanged one (``equiv_make``,
-``equiv_simple`` and ``equiv_induct`` over three cycles), with the module's default parameters. The files
+``equiv_struct``, then ``equiv_simple`` and ``equiv_induct`` over three cycles), with the module's
+default parameters. A proof may take up to an hour. The record module grew with the partner store to
+about 14,600 cells to prove for M019, which ran past the earlier 15-minute limit under load, and
+``equiv_struct`` first pairs the cells that match by structure, which leaves about 5,600. The files
 read ahead of it and any register left unmatched are given in ``dv/mutants/proofs.tsv``. A register whose
 reset value changed must be left unmatched, because its next state differs in the reset cycle, and the
 proof then has to show that every reader masks the difference. Such a row is marked ``equivalent`` in

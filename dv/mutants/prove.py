@@ -9,7 +9,7 @@ from pathlib import Path
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 
 SEQUENCE_DEPTH = 3
-PROOF_TIMEOUT = 900
+PROOF_TIMEOUT = 3600
 
 SCRIPT = """\
 read_slang {sources} {gold} --top {top}
@@ -27,6 +27,7 @@ design -copy-from gate -as gate gate
 equiv_make {blacklist} gold gate equiv
 hierarchy -top equiv
 async2sync
+equiv_struct
 equiv_simple -seq {depth}
 equiv_induct -seq {depth}
 equiv_status -assert
