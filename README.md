@@ -80,8 +80,8 @@ The other targets run outside CI.
 | `make pnr-check` | Reads the reports of finished layouts again | no |
 | `make gate` | One top-level scenario (`regs_strobe`) on the synthesized small build in Icarus, from X | no |
 
-The large build has about 850,000 cells after synthesis and the small one 380,000, so layout is done
-unit by unit: ingress, decay, ctrl and dma at the large build, and merge, acct, frame_stats and sorter at
+The large build has about 1.08 million cells after synthesis and the small one about 500,000, so layout
+is done unit by unit: ingress, decay, ctrl and dma at the large build, and merge, acct, frame_stats and sorter at
 a reduced size (4 links, 4-entry window, 16-entry delay line), all from `syn/config.mk` and
 `syn/constraint.sdc`.
 
@@ -109,9 +109,11 @@ Figures are in cycles from simulation unless a unit is given. Each names the tar
 | Mutants | `make mutants` | 25 killed, 2 proved equivalent, 2 waived, 1 known survivor (M018), 1 retired (M024) |
 | Conservation in simulation, every outcome within 128 cycles of W passing | `make test` (`formal_sim*`) | longest wait 52 cycles (`formal_sim_seed35`) |
 | Murphi models, 15 configurations | `make model` | pass in 16 minutes on one thread, up to 7,171,213 states |
-| Worst setup slack after synthesis, slow corner, 450 MHz: small build whole, and every unit of the large build | `make synth` | +126 ps (frame_stats) to +1,087 ps, small build +317 ps |
+| Worst setup slack after synthesis, slow corner, 450 MHz, every unit of the large build alone | `make synth` | +126 ps (frame_stats) to +1,087 ps |
+| Whole large build after synthesis, unit tops kept apart, slow corner, 450 MHz | `make synth` (`top_large`) | 1,076,458 cells, 72 macros, worst slack +220.7 ps, on the RTL before the partner store |
+| Whole small build after synthesis with 58 kept modules, slow corner, 450 MHz | `make synth` (`top_small`) | 516,570 cells, worst slack -8.2 ps, on the RTL before the partner store (flat on earlier RTL: 380,022 cells, +317 ps) |
 | Ingress layout (large build), after extraction, 9,027 cells | `make pnr` | passes: routed, no DRC violation, setup +709.5 ps (WC) and +802.5 ps (BC), hold +59.2 ps (WC) and +10.6 ps (BC) |
-| Gate-level `regs_strobe` on the small build netlist, from X | `make gate` | passes, every control output known from the first edge out of reset |
+| Gate-level `regs_strobe` on the small build netlist, from X | `make gate` (`--only reset`) | passes, 3,012 cycles, every control output known from the first edge out of reset |
 
 ## Known issues
 
@@ -163,4 +165,15 @@ Each line is a missed target, a failing check, a weakness or a feature not yet b
     scenario `gate_singles` passes on the RTL, but a Verilator build of the small-build netlist did not
     finish its front end in 25 minutes, so no traffic has run at gate level.
 14. `make mutants`, `make coverage` and `make formal` bring `.ci/run` to about 50 minutes on an 8-core
-    machine under load, above the half-hour aim.
+    machine under load, above the half-hour aim. The proof of M019 alone takes about 9 minutes.
+15. Layout: only the ingress passes `make pnr` (routed, no DRC violation, no negative setup or hold slack
+    at WC and BC). Decay failed three times in detailed routing: stopped after 90 minutes with 8,378
+    violations, killed for memory, and stopped again to free memory. Its best figures are from global
+    routing (no overflow, setup +566.8 ps, hold +32.7 ps over both corners). Ctrl and the reduced
+    frame_stats were lost in detailed routing with the runs beside them. Dma and the reduced merge, acct
+    and sorter have not been laid out, and `make pnr` has not run as a whole.
+16. Synthesis on this revision's RTL covers the ingress alone (+817 ps). The whole large build (+220.7 ps)
+    and the whole small build (-8.2 ps, with 58 kept modules, since reduced to the unit tops) were run on
+    the RTL before the partner store, the shared stop bank and the 2^30 limit. The small build's failing
+    path has since been shortened in the sorter but not synthesized again, and the sorter with its
+    larger record module has not been synthesized at all.
