@@ -78,7 +78,7 @@ The other targets run outside CI.
 | `make synth` | Synthesis and slow-corner timing on ASAP7 at 450 MHz | no |
 | `make pnr` | Layout of each unit through the stock flow, one at a time, each checked by `syn/check_pnr.py` (every net routed, no router DRC, no negative setup or hold slack at WC and BC) | no |
 | `make pnr-check` | Reads the reports of finished layouts again | no |
-| `make gate` | One top-level scenario (`regs_strobe`) on the synthesized small build in Icarus, from X | no |
+| `make gate` | On the synthesized small build: `regs_strobe` in Icarus from X, then the singles scenario `dv/gate/gate_singles.scn` in Verilator (its build has not finished here) | no |
 
 The large build has about 1.08 million cells after synthesis and the small one about 500,000, so layout
 is done unit by unit: ingress, decay, ctrl and dma at the large build, and merge, acct, frame_stats and sorter at
