@@ -92,7 +92,7 @@ Figures are in cycles from simulation unless a unit is given. Each names the tar
 | Figure | Target | Result |
 |---|---|---|
 | Decision latency of every single, 8 links at 8 Mcps, bound `LATENESS` + `DELAY` + 64 = 1201 | `make test` (`poisson_basic_*`) | 735 to 770 cycles |
-| Decision latency of every single, 32 links, reference scan | `make test` (`throughput_ref_*`) | 784 to 839 cycles |
+| Decision latency of every single, 32 links, reference scan | `make test` (`throughput_ref_*`) | 771 to 839 cycles (858 under `all` with every pair accepted) |
 | Decision latency, 1 ms frames at 8 Mcps on all 32 links of the large build, 4 frames | `make full-frames` | 880 cycles, 778,369 singles counted |
 | Reference scan, 32 links, every policy, memory ready and stalling 10% | `make test` (`throughput_ref_*`) | no single or record lost |
 | Reference load under `all` with every pair accepted | `make test` (`throughput_ref_all_table`) | no single or record lost |
