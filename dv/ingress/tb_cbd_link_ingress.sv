@@ -341,6 +341,16 @@ module tb_cbd_link_ingress;
     return frame_view;
   endfunction
 
+  // Back-to-back words, one a cycle
+  task automatic send_words(input logic [63:0] words[$]);
+    tvalid <= 1'b1;
+    foreach (words[index]) begin
+      tdata <= words[index];
+      @(posedge clk);
+    end
+    tvalid <= 1'b0;
+  endtask
+
   task automatic start_scripted();
     start_run();
     scripted = 1'b1;
@@ -360,16 +370,9 @@ module tb_cbd_link_ingress;
     view <= view_of(3, now - tick_t'(1000), boundary, boundary + tick_t'(20_000), 1'b1);
     start_scripted();
     run_cycles(10);
-    tvalid <= 1'b1;
-    tdata  <= single_at(boundary + tick_t'(500));
-    @(posedge clk);
-    tdata <= single_at(boundary + tick_t'(100));
-    @(posedge clk);
-    tdata <= heartbeat_at(boundary + tick_t'(600), 11);
-    @(posedge clk);
-    tdata <= heartbeat_at(boundary + tick_t'(30_000), 5);
-    @(posedge clk);
-    tvalid <= 1'b0;
+    send_words('{single_at(boundary + tick_t'(500)), single_at(boundary + tick_t'(100)),
+                 heartbeat_at(boundary + tick_t'(600), 11),
+                 heartbeat_at(boundary + tick_t'(30_000), 5)});
     run_cycles(1500);
     if (!silent) fail("refile: link not silent before the stop");
     stop_now(1'b1);
@@ -404,23 +407,12 @@ module tb_cbd_link_ingress;
     view <= view_of(3, now - tick_t'(1000), boundary, boundary + tick_t'(20_000), 1'b1);
     start_scripted();
     run_cycles(10);
-    tvalid <= 1'b1;
-    tdata  <= single_at(boundary + tick_t'(500));
-    @(posedge clk);
-    tdata <= single_at(boundary + tick_t'(100));
-    @(posedge clk);
-    tdata <= heartbeat_at(boundary + tick_t'(600), 11);
-    @(posedge clk);
-    tvalid <= 1'b0;
+    send_words('{single_at(boundary + tick_t'(500)), single_at(boundary + tick_t'(100)),
+                 heartbeat_at(boundary + tick_t'(600), 11)});
     while (now != boundary + tick_t'(10)) @(posedge clk);
     view <= view_of(4, boundary, boundary + tick_t'(20_000), boundary + tick_t'(40_000), 1'b0);
     run_cycles(10);
-    tvalid <= 1'b1;
-    tdata  <= single_at(boundary + tick_t'(20_500));
-    @(posedge clk);
-    tdata <= single_at(boundary + tick_t'(20_100));
-    @(posedge clk);
-    tvalid <= 1'b0;
+    send_words('{single_at(boundary + tick_t'(20_500)), single_at(boundary + tick_t'(20_100))});
     run_cycles(200);
     stop_now(1'b0);
 
