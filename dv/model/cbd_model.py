@@ -70,6 +70,10 @@ IRQ_APPLIED, IRQ_ARM_REFUSED, IRQ_FRAME_WRITTEN, IRQ_DMA_ERROR = 0, 1, 2, 3
 IRQ_FRAME_LOST, IRQ_SYNC_MISMATCH, IRQ_STOPPED = 4, 5, 6
 IRQ_BITS = 7
 
+WORD_ADDRESS = 0xFFFC
+SILENT_TIMEOUT_MIN = 64
+RING_SIZE_MIN = 16
+
 # STATUS bits
 ST_RUNNING, ST_STOPPING, ST_ARMED, ST_DMA_IDLE, ST_DMA_ERROR, ST_CLOSING = range(6)
 
@@ -169,7 +173,7 @@ def register_map(links):
         0x884: Register("FRAMES_WRITTEN", "RO", 0xFFFFFFFF),
     }
     for prefix, base in (("LM", 0x100), ("FR", 0x120)):
-        regs[base] = Register(prefix + "_BASE_LO", "RW", 0xFFFFFFFF)
+        regs[base] = Register(prefix + "_BASE_LO", "RW", 0xFFFFFFF0)
         regs[base + 4] = Register(prefix + "_BASE_HI", "RW", 0xFFFFFFFF)
         regs[base + 8] = Register(prefix + "_SIZE", "RW", 0xFFFFFF)
         regs[base + 12] = Register(prefix + "_RD_PTR", "RW", 0xFFFFFF)
@@ -502,6 +506,7 @@ class Control:
         self.segments = []
         self.reg_history = defaultdict(list)
         self.unknown_regs = defaultdict(list)
+        self.ring_changes = defaultdict(list)
         self._reset_state(0, 0)
 
     # State
@@ -656,20 +661,23 @@ class Control:
 
     def _access(self, access):
         cycle = access.cycle
-        reg = self.map.get(access.address)
+        address, data = access.address & WORD_ADDRESS, access.data
+        access = replace(access, address=address)
+        reg = self.map.get(address)
         if access.kind == "R":
             self._respond(access, "SLVERR" if reg is None else "OKAY")
             return
         if access.strobe != 0xF or reg is None or reg.access == "RO":
             self._respond(access, "SLVERR")
             return
-        address, data = access.address, access.data
         if reg.access == "SHADOW":
             self._shadow_write(access)
         elif address == 0x010:
             self._control_write(access)
         elif address == 0x014:
             self._command_write(access)
+        elif address == 0x034 and data & reg.mask < SILENT_TIMEOUT_MIN:
+            self._respond(access, "SLVERR")
         elif address == 0x020:
             self._respond(access, "OKAY")
             for bit in range(IRQ_BITS):
@@ -712,17 +720,36 @@ class Control:
 
     def _ring_write(self, access):
         cycle = access.cycle
-        reg = self.map[access.address]
+        address = access.address
+        reg = self.map[address]
+        value = access.data & reg.mask
         quiet = self.running is None and self.stopping is None and not self.stim.mem_errors
         if quiet and self.runs:
             last = self.runs[-1]
             if last.segment == self.segment:
                 quiet = last.stop is not None and cycle > last.stop + STOP_DRAIN[1] + RECORD_SETTLE
-        outcome = self._respond(access, "OKAY" if quiet else None)
+        busy = self.running is not None or (self.stopping is not None
+                                            and cycle < self.stopping.stop_done[0])
+        if address & 0x1F == 0x08 and 0 < value < RING_SIZE_MIN:
+            predicted = "SLVERR"
+        elif busy:
+            predicted = "SLVERR"
+        else:
+            predicted = "OKAY" if quiet else None
+        outcome = self._respond(access, predicted)
         if outcome == "OKAY":
-            self._write_reg(access.address, access.data & reg.mask, cycle)
+            if value != self.regs[address]:
+                # A new layout starts the ring again from slot zero
+                pointers = address & ~0x1F
+                self._write_reg(pointers + 0x0C, 0, cycle)
+                self._write_reg(pointers + 0x10, 0, cycle)
+                self.ring_changes[pointers].append(cycle)
+            self._write_reg(address, value, cycle)
         elif outcome is None:
-            self._unknown(access.address, cycle)
+            self._unknown(address, cycle)
+            pointers = address & ~0x1F
+            self._unknown(pointers + 0x0C, cycle)
+            self._unknown(pointers + 0x10, cycle)
 
     def _control_write(self, access):
         cycle = access.cycle
@@ -829,7 +856,10 @@ class Control:
 
     def _command_write(self, access):
         cycle = access.cycle
-        data = access.data
+        data = access.data & self.map[0x014].mask
+        if bin(data).count("1") > 1:
+            self._respond(access, "SLVERR")
+            return
         outcome = "OKAY"
         if data & COMMAND_TIME_LOAD:
             if self.running or self.stopping:
@@ -1910,7 +1940,7 @@ class Model:
         """('exact', value, mask), ('range', low, high, width) or None when the model cannot say."""
         control = self.control
         cycle = access.cycle
-        address = access.address
+        address = access.address & WORD_ADDRESS
         reg = control.map.get(address)
         if reg is None:
             return None
@@ -1919,7 +1949,14 @@ class Model:
         if address == 0x014:
             return ("exact", 0, 0xFFFFFFFF)
         if address == 0x018:
-            return self._bits(segment["status"][:3], cycle)
+            _, value, mask = self._bits(segment["status"][:3], cycle)
+            if not self.stim.mem_errors:
+                mask |= 1 << ST_DMA_ERROR
+                idle = self._dma_idle(segment, cycle)
+                if idle is not None:
+                    mask |= 1 << ST_DMA_IDLE
+                    value |= idle << ST_DMA_IDLE
+            return ("exact", value, mask)
         if address == 0x020:
             tracks = list(segment["irq"])
             value, mask = self._bits(tracks, cycle)[1:]
@@ -1971,13 +2008,45 @@ class Model:
             pending = [frame for frame in result.frames
                        if frame.closed[0] <= cycle + WRITE_EFFECT < frame.closed[1] + FRAME_DRAIN]
             return None if pending or self.stim.frame_loss else ("exact", len(done), 0xFFFFFFFF)
-        if address in (0x110, 0x130, 0x10C, 0x12C):
-            return None
+        if address in (0x110, 0x130):
+            return ("exact", 0, 0xFFFFFFFF) if self._ring_untouched(address, cycle) else None
+        if address in (0x10C, 0x12C):
+            if self.stim.host_period and not self._ring_untouched(address + 4, cycle):
+                return None
         # Reading: only the named fields are compared, and LINK_ENABLE and ACCEPT on NUM_LINKS bits.
         value = control.value_at(address, cycle)
         if value is None:
             return None
         return ("exact", value & reg.mask, reg.mask)
+
+    def _runs_in_segment(self, segment, cycle):
+        return [run for run in self.control.runs
+                if segment["cycle"] <= run.start <= cycle
+                and self.control.segment_at(run.start) is segment]
+
+    def _dma_idle(self, segment, cycle):
+        """DMA idle bit where no record can be on its way: before the first start of a segment,
+        and once the last run has stopped and its records have settled."""
+        runs = self._runs_in_segment(segment, cycle)
+        if not runs:
+            return 1
+        last = runs[-1]
+        flush = max(value for _, value in self.control.reg_history[0x03C] if value is not None)
+        if last.stop is not None and last.stop_done and \
+                cycle > last.stop_done[1] + RECORD_SETTLE + flush:
+            return 1
+        return None
+
+    def _ring_untouched(self, pointer_address, cycle):
+        """WR_PTR is still zero: no run has started since the segment began or the ring's layout
+        last changed."""
+        segment = self.control.segment_at(cycle)
+        block = pointer_address & ~0x1F
+        since = max([segment["cycle"]] + [when for when in self.control.ring_changes[block]
+                                          if segment["cycle"] <= when <= cycle])
+        if any(since <= when <= cycle for when in self.control.unknown_regs[block + 0x10]):
+            return False
+        return not any(since <= run.start <= cycle for run in self._runs_in_segment(segment, cycle))
 
     @staticmethod
     def _bits(tracks, cycle):

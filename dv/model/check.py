@@ -606,6 +606,47 @@ class Checker:
             else:
                 self.info.append(f"{name}: {taken} singles taken and counted")
 
+    # Interrupt
+
+    def _irq_possible(self, bit, cycle):
+        """Whether IRQ_STATUS bit may be set and enabled somewhere in the write window before
+        cycle."""
+        control = self.model.control
+        first = cycle - cbd_model.WRITE_EFFECT
+        enables = [control.value_at(0x024, when) for when in (first, cycle)]
+        if all(value is not None and not value >> bit & 1 for value in enables):
+            return False
+        unknown = ((bit == cbd_model.IRQ_DMA_ERROR and self.stim.mem_errors)
+                   or (bit == cbd_model.IRQ_FRAME_LOST and self.stim.frame_loss))
+        if unknown:
+            return True
+        track = control.segment_at(cycle)["irq"][bit]
+        return any(track.at(when) != 0 for when in range(first, cycle + 1))
+
+    def check_irq(self):
+        """o_irq rises only while an enabled IRQ_STATUS bit may be set, and a read that finds an
+        enabled bit set comes after a rise."""
+        control = self.model.control
+        rises = self.observed.irq_rises
+        for rise in rises:
+            if not any(self._irq_possible(bit, rise) for bit in range(cbd_model.IRQ_BITS)):
+                self.failures.append(f"o_irq rises at {rise} with no enabled IRQ_STATUS bit set")
+        for access in self.stim.accesses:
+            entry = self.matched.get(access.index)
+            if access.kind != "R" or access.address & cbd_model.WORD_ADDRESS != 0x020:
+                continue
+            if entry is None or entry[4] != "OKAY":
+                continue
+            enables = {control.value_at(0x024, when)
+                       for when in range(access.cycle - 2 * cbd_model.WRITE_EFFECT,
+                                         access.cycle + 1)}
+            if len(enables) != 1 or None in enables:
+                continue
+            if entry[3] & enables.pop() and not any(rise <= access.cycle for rise in rises):
+                self.failures.append(f"access {access.index} at {access.cycle}: enabled "
+                                     f"IRQ_STATUS bits 0x{entry[3]:02x} set, o_irq never rose")
+        self.info.append(f"o_irq rises {len(rises)}")
+
     def check_latency(self):
         if not self.stim.latency:
             return
@@ -626,6 +667,7 @@ class Checker:
         self.check_covers()
         self.check_reset()
         self.check_run_totals()
+        self.check_irq()
         self.check_latency()
         if self.observed.cycles is None:
             self.failures.append("no cycles line")
