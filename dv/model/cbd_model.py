@@ -1744,6 +1744,8 @@ class Model:
             last = table.index(low * UNITS_PER_TICK)
             if table.index(high * UNITS_PER_TICK) != last:
                 self.errors.append(f"stop at cycle {run.stop} lands on a frame boundary")
+            # A stop before FRAME_START leaves frame 0 as the last frame, empty
+            last = max(last, 0)
         else:
             reach = watermark.high(segment_end) // UNITS_PER_TICK
             times = [single.time for single in result.ingress.singles]
@@ -1759,7 +1761,7 @@ class Model:
             if run.stop is not None and index == last and not run.ended_by_reset:
                 low, high = run.stop_ticks()
                 frame.truncated = True
-                frame.length = (low - start, high - start)
+                frame.length = (max(low - start, 0), max(high - start, 0))
                 frame.closed = (run.stop + WRITE_EFFECT, run.stop + WRITE_EFFECT + 4 * PIPE)
             else:
                 units = table.start(index + 1) * UNITS_PER_TICK + CLOSE_DELAY
