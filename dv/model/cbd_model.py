@@ -1966,7 +1966,8 @@ class Model:
             if self.stim.mem_errors:
                 unknown |= 1 << IRQ_DMA_ERROR
             if self.stim.frame_loss:
-                unknown |= 1 << IRQ_FRAME_LOST
+                # Whether a frame that lost records counts as written is left open
+                unknown |= 1 << IRQ_FRAME_LOST | 1 << IRQ_FRAME_WRITTEN
             return ("exact", value & ~unknown, mask & ~unknown)
         if address in (0x048, 0x04C):
             low = control.local(cycle)

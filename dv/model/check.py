@@ -175,6 +175,8 @@ class Checker:
                     self.failures.append(f"{where}: read 0x{data:08x}, scenario expects "
                                          f"0x{value:08x} under mask 0x{mask:08x}")
             prediction = model.predict_read(access)
+            if prediction is None and access.address & cbd_model.WORD_ADDRESS == 0x880:
+                prediction = self._records_lost_read(access)
             if prediction is None:
                 unchecked += access.expect is None and access.index not in self.stim.masked
                 continue
@@ -208,6 +210,20 @@ class Checker:
         if data != expected:
             return f"read 0x{data:x}, the captured high word is 0x{expected:x}"
         return None
+
+    def _records_lost_read(self, access):
+        """FRAME_RECORDS_LOST once every frame of the run has been written or dropped."""
+        lost = getattr(self, "frame_records_lost", {})
+        result = self.model.run_at(access.cycle)
+        if result is None or lost.get(result.run.number) is None:
+            return None
+        if not result.frames or result.run.stop_done is None:
+            return None
+        settled = max(frame.closed[1] for frame in result.frames) + cbd_model.FRAME_DRAIN + \
+            cbd_model.RECORD_SETTLE
+        if access.cycle <= settled:
+            return None
+        return ("exact", min(lost[result.run.number], 0xFFFFFFFF), 0xFFFFFFFF)
 
     # Link ports
 
@@ -317,6 +333,42 @@ class Checker:
             if frame.required and not self.stim.frame_loss:
                 self.failures.append(f"frame {frame.index} of run {frame.run} is missing")
         self.info.append(f"frames compared {len(self.frame_pairs)} of {len(expected)} modelled")
+        if self.stim.frame_loss:
+            self._check_frame_loss(expected)
+
+    def _check_frame_loss(self, expected):
+        """Each header reports the frame records lost since the previous header was written, and
+        FRAME_RECORDS_LOST the records lost since start, both taken from the frames found."""
+        total = cbd_model.frames_record_count(self.stim.links)
+        found = {id(frame): records for frame, records in self.frame_pairs}
+        self.frame_records_lost = {}
+        lost = 0
+        reported = 0
+        run = None
+        for frame in expected:
+            if frame.run != run:
+                # Only the first run starts with nothing lost before its first header
+                run, lost = frame.run, (0 if frame.run == 0 else None)
+                self.frame_records_lost[run] = 0
+            records = found.get(id(frame))
+            if records is not None:
+                header_lost = bits_of(records[0], 123, 92)
+                if lost is not None and header_lost != lost:
+                    self.failures.append(f"run {frame.run} frame {frame.index}: header reports "
+                                         f"{header_lost} frame records lost, {lost} are missing "
+                                         "since the previous header")
+                reported += lost is not None
+                lost = 0
+            missing = total - (len(records) if records is not None else 0)
+            if not frame.required:
+                missing = None
+            if lost is not None:
+                lost = None if missing is None else lost + missing
+            if self.frame_records_lost[run] is not None:
+                self.frame_records_lost[run] = (None if missing is None
+                                                else self.frame_records_lost[run] + missing)
+        self.info.append(f"frame records lost checked in {reported} headers, per run "
+                         f"{self.frame_records_lost}")
 
     def _compare_frame(self, frame, records):
         links = self.stim.links
@@ -617,7 +669,8 @@ class Checker:
         if all(value is not None and not value >> bit & 1 for value in enables):
             return False
         unknown = ((bit == cbd_model.IRQ_DMA_ERROR and self.stim.mem_errors)
-                   or (bit == cbd_model.IRQ_FRAME_LOST and self.stim.frame_loss))
+                   or (bit in (cbd_model.IRQ_FRAME_LOST, cbd_model.IRQ_FRAME_WRITTEN)
+                       and self.stim.frame_loss))
         if unknown:
             return True
         track = control.segment_at(cycle)["irq"][bit]
@@ -661,8 +714,8 @@ class Checker:
 
     def run(self):
         self.check_refusals()
-        self.check_registers()
         self.check_frames()
+        self.check_registers()
         self.check_records()
         self.check_covers()
         self.check_reset()
