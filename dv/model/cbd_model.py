@@ -242,6 +242,7 @@ class Stimulus:
         self.end = None
         self.lossless = False
         self.frame_loss = False
+        self.bus_frame_loss = False
         self.latency = False
         self.episodes = []
         self.covers = []
@@ -323,6 +324,8 @@ class Stimulus:
             self.lossless = True
         elif key == "frame_loss":
             self.frame_loss = True
+        elif key == "bus_frame_loss":
+            self.bus_frame_loss = True
         elif key == "latency":
             self.latency = True
         elif key == "episode":
@@ -1965,7 +1968,7 @@ class Model:
             unknown = 0
             if self.stim.mem_errors:
                 unknown |= 1 << IRQ_DMA_ERROR
-            if self.stim.frame_loss:
+            if self.stim.frame_loss or self.stim.bus_frame_loss:
                 # Whether a frame that lost records counts as written is left open
                 unknown |= 1 << IRQ_FRAME_LOST | 1 << IRQ_FRAME_WRITTEN
             return ("exact", value & ~unknown, mask & ~unknown)
@@ -2003,14 +2006,18 @@ class Model:
             count = sum(1 for when in seen if when <= cycle)
             return ("exact", min(count, 0xFFFFFFFF), 0xFFFFFFFF)
         if address == 0x880:
-            return None if self.stim.frame_loss else ("exact", 0, 0xFFFFFFFF)
+            if self.stim.frame_loss or self.stim.bus_frame_loss:
+                return None
+            return ("exact", 0, 0xFFFFFFFF)
         if address == 0x884:
             if result is None:
                 return ("exact", 0, 0xFFFFFFFF)
             done = [frame for frame in result.frames if frame.closed[1] + FRAME_DRAIN <= cycle]
             pending = [frame for frame in result.frames
                        if frame.closed[0] <= cycle + WRITE_EFFECT < frame.closed[1] + FRAME_DRAIN]
-            return None if pending or self.stim.frame_loss else ("exact", len(done), 0xFFFFFFFF)
+            if pending or self.stim.frame_loss or self.stim.bus_frame_loss:
+                return None
+            return ("exact", len(done), 0xFFFFFFFF)
         if address in (0x110, 0x130):
             return ("exact", 0, 0xFFFFFFFF) if self._ring_untouched(address, cycle) else None
         if address in (0x10C, 0x12C):

@@ -111,6 +111,7 @@ class Checker:
         self.stim = stim
         self.observed = observed
         self.failures = list(observed.problems)
+        self.short_frames = stim.frame_loss or stim.bus_frame_loss
         self.info = []
         self.busy_compared = Counter()
         self.busy_total = Counter()
@@ -324,13 +325,13 @@ class Checker:
                 self.failures.append(f"frame {index} starting at tick {start} is not in the model")
                 continue
             for skipped in expected[position:found]:
-                if skipped.required and not self.stim.frame_loss:
+                if skipped.required and not self.short_frames:
                     self.failures.append(f"frame {skipped.index} of run {skipped.run} is missing")
             position = found + 1
             self.frame_pairs.append((expected[found], records))
             self._compare_frame(expected[found], records)
         for frame in expected[position:]:
-            if frame.required and not self.stim.frame_loss:
+            if frame.required and not self.short_frames:
                 self.failures.append(f"frame {frame.index} of run {frame.run} is missing")
         self.info.append(f"frames compared {len(self.frame_pairs)} of {len(expected)} modelled")
         if self.stim.frame_loss:
@@ -374,12 +375,12 @@ class Checker:
         links = self.stim.links
         total = cbd_model.frames_record_count(links)
         name = f"run {frame.run} frame {frame.index}"
-        if len(records) != total and not self.stim.frame_loss:
+        if len(records) != total and not self.short_frames:
             self.failures.append(f"{name}: {len(records)} records, expected {total}")
         header = records[0]
         if bits_of(header, 84, 84) != int(frame.truncated):
             self.failures.append(f"{name}: truncated flag {bits_of(header, 84, 84)}")
-        if not self.stim.frame_loss and bits_of(header, 123, 92):
+        if not self.short_frames and bits_of(header, 123, 92):
             self.failures.append(f"{name}: header reports {bits_of(header, 123, 92)} lost")
         if bits_of(header, 91, 85) or bits_of(header, 51, 49):
             self.failures.append(f"{name}: header reserved bits set")
@@ -510,6 +511,10 @@ class Checker:
         self.info.append(f"list-mode records found {sum(seen.values())}, formed by the model "
                          f"{sum(everything.values())}, required {sum(required.values())}")
 
+    def _losses(self, records):
+        first = 2 + 19 * self.stim.links
+        return sum(bits_of(value, 39, 0) for value in records[first + 2:first + 5])
+
     def _conservation(self, found):
         links = self.stim.links
         formed = lost = written = 0
@@ -533,7 +538,32 @@ class Checker:
                 formed += frame.formed
                 written += found[id(frame)]
                 lost += losses
-        if self.stim.mem_errors and formed != written + lost:
+        if self.stim.bus_frame_loss and not self.stim.frame_loss:
+            # Frame records cut by a bus error count under lost_bus as well, in some later
+            # frame. A run whose last frame was cut hides the losses filed there, so it is
+            # left out.
+            total = cbd_model.frames_record_count(links)
+            lengths = {id(frame): len(records) for frame, records in self.frame_pairs}
+            for result in self.model.results:
+                required = [frame for frame in result.frames if frame.required]
+                if not required:
+                    continue
+                name = f"run {result.run.number}"
+                if lengths.get(id(required[-1])) != total:
+                    self.info.append(f"bus error: {name} left out, its last frame was cut")
+                    continue
+                formed = sum(frame.formed for frame in required)
+                written = sum(found[id(frame)] for frame in required)
+                missing = sum(total - lengths.get(id(frame), 0) for frame in required)
+                lost = sum(self._losses(records) for frame, records in self.frame_pairs
+                           if frame in required and len(records) == total)
+                if formed + missing != written + lost:
+                    self.failures.append(f"{name}: {formed} pairs and {missing} frame records "
+                                         f"missing, {written} records found and {lost} counted "
+                                         "lost")
+                self.info.append(f"bus error: {name} {missing} frame records missing, {lost} "
+                                 "records counted lost")
+        elif self.stim.mem_errors and formed != written + lost:
             self.failures.append(f"{formed} pairs in complete frames, {written} records found and "
                                  f"{lost} counted lost")
         monitor = self.observed.dma_stall
@@ -670,7 +700,7 @@ class Checker:
             return False
         unknown = ((bit == cbd_model.IRQ_DMA_ERROR and self.stim.mem_errors)
                    or (bit in (cbd_model.IRQ_FRAME_LOST, cbd_model.IRQ_FRAME_WRITTEN)
-                       and self.stim.frame_loss))
+                       and self.short_frames))
         if unknown:
             return True
         track = control.segment_at(cycle)["irq"][bit]
