@@ -714,6 +714,13 @@ class Control:
             self.errors.append(f"access {access.index} at {cycle}: shadow write while the armed "
                                "bit may be clearing")
 
+    def _largest_since(self, address, cycle):
+        """Largest value a register held from this cycle on."""
+        history = self.reg_history[address]
+        values = [value for when, value in history if when > cycle and value is not None]
+        before = [value for when, value in history if when <= cycle and value is not None]
+        return max(values + before[-1:] + [0])
+
     def _armed_state(self, cycle):
         if self.armed is None:
             return False
@@ -729,8 +736,11 @@ class Control:
         quiet = self.running is None and self.stopping is None and not self.stim.mem_errors
         if quiet and self.runs:
             last = self.runs[-1]
+            # A part burst of list-mode records can wait FLUSH_TIMEOUT after the stop
+            flush = self._largest_since(0x03C, last.start)
             if last.segment == self.segment:
-                quiet = last.stop is not None and cycle > last.stop + STOP_DRAIN[1] + RECORD_SETTLE
+                quiet = last.stop is not None and \
+                    cycle > last.stop + STOP_DRAIN[1] + RECORD_SETTLE + flush
         busy = self.running is not None or (self.stopping is not None
                                             and cycle < self.stopping.stop_done[0])
         if address & 0x1F == 0x08 and 0 < value < RING_SIZE_MIN:
@@ -2041,7 +2051,7 @@ class Model:
         if not runs:
             return 1
         last = runs[-1]
-        flush = max(value for _, value in self.control.reg_history[0x03C] if value is not None)
+        flush = self.control._largest_since(0x03C, last.start)
         if last.stop is not None and last.stop_done and \
                 cycle > last.stop_done[1] + RECORD_SETTLE + flush:
             return 1
