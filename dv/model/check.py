@@ -714,6 +714,8 @@ class Checker:
         for rise in rises:
             if not any(self._irq_possible(bit, rise) for bit in range(cbd_model.IRQ_BITS)):
                 self.failures.append(f"o_irq rises at {rise} with no enabled IRQ_STATUS bit set")
+        # A read that finds an enabled bit set after one that found none needs a rise between
+        quiet_since = None
         for access in self.stim.accesses:
             entry = self.matched.get(access.index)
             if access.kind != "R" or access.address & cbd_model.WORD_ADDRESS != 0x020:
@@ -724,10 +726,16 @@ class Checker:
                        for when in range(access.cycle - 2 * cbd_model.WRITE_EFFECT,
                                          access.cycle + 1)}
             if len(enables) != 1 or None in enables:
+                quiet_since = None
                 continue
-            if entry[3] & enables.pop() and not any(rise <= access.cycle for rise in rises):
+            if not entry[3] & enables.pop():
+                quiet_since = access.cycle
+                continue
+            since = -1 if quiet_since is None else quiet_since
+            if not any(since < rise <= access.cycle + cbd_model.WRITE_EFFECT for rise in rises):
                 self.failures.append(f"access {access.index} at {access.cycle}: enabled "
-                                     f"IRQ_STATUS bits 0x{entry[3]:02x} set, o_irq never rose")
+                                     f"IRQ_STATUS bits 0x{entry[3]:02x} set, o_irq did not rise "
+                                     f"since cycle {since}")
         self.info.append(f"o_irq rises {len(rises)}")
 
     def check_latency(self):
