@@ -78,13 +78,18 @@ cycle and ``S`` is ``FRAME_START`` of the current run, with ``u=`` adding time u
        unqualified fillers so that each arrival comes as many stream items after the previous one as
        that one formed pairs, plus ``lead``
    * - ``expect lossless|latency|run_total|accept_first|busy_exact|cover <counter>``,
-       ``expect reset_outstanding <cycle>``, ``expect timeout <s>``, ``episode``
+       ``expect frame_loss|bus_frame_loss``, ``expect reset_outstanding <cycle>``,
+       ``expect timeout <s>``, ``episode``
      - Directives for the checker, passed on as ``#@`` comment lines
 
 The testbench ignores ``#@`` lines and copies them to the sent stimulus. The checker reads them:
 ``lossless`` requires every record and no loss counter, ``latency`` bounds the largest decision latency
 in the checker as well, ``cover`` requires a counter to be nonzero in some frame, ``episode`` marks a
-blocked-merge burst and ``expect`` gives a masked read value. A register write may carry the write
+blocked-merge burst and ``expect`` gives a masked read value. ``frame_loss`` lets frames lose records
+for a full frame ring, and then each header's lost count and ``FRAME_RECORDS_LOST`` must match the
+records missing from the frames found. ``bus_frame_loss`` lets a bus error cut frames, and then each
+run whose last frame is complete must balance its pairs and missing frame records against the records
+found and counted lost. A register write may carry the write
 strobe as a seventh field (``reg <cycle> W <addr> <data> <response> <wstrb>``). Only ``regs_strobe``
 uses it. Two kinds of stimulus line exist only for the testbench, and the sent stimulus drops them.
 
@@ -394,6 +399,10 @@ What is checked
        other port takes a transfer in reset
    * - Records lost (buffer, ring, bus)
      - Zero with ``lossless``, otherwise by conservation as above
+   * - Interrupt
+     - Every rise of ``o_irq`` falls where an enabled ``IRQ_STATUS`` bit may be set. A read that finds
+       an enabled bit set, after one that found none, needs a rise between them. The testbench logs
+       rises only, so a stuck-high ``o_irq`` is found only through the second rule
    * - Decision latency
      - At most ``LATENESS`` + ``DELAY`` (ticks, rounded up) + 64 cycles for every single the testbench
        measures under the premise, in every scenario. With ``latency`` the same for every single whose
