@@ -543,26 +543,28 @@ class Checker:
             # frame. A run whose last frame was cut hides the losses filed there, so it is
             # left out.
             total = cbd_model.frames_record_count(links)
+            globals_end = 2 + 19 * links + 5
             lengths = {id(frame): len(records) for frame, records in self.frame_pairs}
             for result in self.model.results:
                 required = [frame for frame in result.frames if frame.required]
                 if not required:
                     continue
                 name = f"run {result.run.number}"
-                if lengths.get(id(required[-1])) != total:
-                    self.info.append(f"bus error: {name} left out, its last frame was cut")
-                    continue
                 formed = sum(frame.formed for frame in required)
                 written = sum(found[id(frame)] for frame in required)
                 missing = sum(total - lengths.get(id(frame), 0) for frame in required)
-                lost = sum(self._losses(records) for frame, records in self.frame_pairs
-                           if frame in required and len(records) == total)
-                if formed + missing != written + lost:
+                counted = [records for frame, records in self.frame_pairs
+                           if frame in required and len(records) >= globals_end]
+                lost = sum(self._losses(records) for records in counted)
+                # Losses filed in a frame whose global counters were cut are not seen
+                exact = len(counted) == len(required)
+                if formed + missing < written + lost or (exact and
+                                                          formed + missing != written + lost):
                     self.failures.append(f"{name}: {formed} pairs and {missing} frame records "
                                          f"missing, {written} records found and {lost} counted "
                                          "lost")
                 self.info.append(f"bus error: {name} {missing} frame records missing, {lost} "
-                                 "records counted lost")
+                                 f"records counted lost, {'exact' if exact else 'at most'}")
         elif self.stim.mem_errors and formed != written + lost:
             self.failures.append(f"{formed} pairs in complete frames, {written} records found and "
                                  f"{lost} counted lost")
