@@ -583,10 +583,13 @@ the code. Scenarios avoid the cases where the readings would differ, except wher
 Not checked
 -----------
 
-The order of list-mode records, which the specification leaves free, ``WR_PTR`` and ``RD_PTR`` values during a run, the ``DMA
-idle`` and ``frame closing`` status bits, the interrupt output's edges, a ring write while running with an
-idle DMA, and frames still open when the simulation ends. A stop before ``FRAME_START`` and a stop exactly
-on a boundary have no scenario.
+The order of list-mode records, which the specification leaves free, ``WR_PTR`` and ``RD_PTR`` values during a run
+(they are compared only before the first run and after a change of ring layout, or where the scenario
+gives them), the ``DMA idle`` bit while records may be on their way, the ``frame closing`` status bit,
+the falling edges of the interrupt output, and frames still open when the simulation ends. A stop
+exactly on a boundary has no scenario, because the stop time is only known to within the write bracket.
+The testbench host notices a new ring layout only by a changed base or size, so a scenario that turns a
+ring off and on again moves it, and it changes a layout only between two host visits.
 
 Results
 -------
