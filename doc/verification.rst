@@ -348,9 +348,11 @@ A word is taken in the cycle the testbench saw its handshake, and since TREADY r
 start takes effect, the first word taken in a run also bounds when frames 0 and 1 opened. The stop
 time is read from the length of the truncated frame and must lie within the bracket of the stop write, and
 the decay factor of that frame is checked for the length found. A blocked link keeps more singles than its
-64 FIFO entries, because the merge holds a few more, and the specification does not give that number, so
-the first burst of ``overflow`` fixes it (64 to 96 accepted) and the later bursts must drop exactly the
-singles beyond it.
+64 FIFO entries, because the merge holds a few more words, and how many of them are singles depends on
+the heartbeats held with them. The specification does not give that number, so the checker decides each
+burst single by the FIFO occupancy the testbench saw when the single was written. The cycles from taking
+a single to writing it are fitted once, from the drops of the first burst (0 to 16), and every later
+burst must then drop exactly the singles that find the FIFO full.
 
 What is checked
 ---------------

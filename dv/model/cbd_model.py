@@ -979,7 +979,7 @@ class Single:
 class Ingress:
     """Time extension, epoch and order checks, and the FIFO drops of every link of one run."""
 
-    def __init__(self, run, control, words, episodes=(), capacity=None):
+    def __init__(self, run, control, words, episodes=(), capacity=None, full_at=None):
         self.run = run
         self.links = control.links
         self.singles = []
@@ -991,6 +991,7 @@ class Ingress:
         self.first_word = {}
         self.errors = []
         self.episode_singles = defaultdict(list)
+        self.episode_kept = {}
         # TREADY rises one cycle after the start takes effect, so the first word taken dates it
         self.first_taken = min((cycle for cycle, _, _ in words), default=None)
         epoch = {}
@@ -1044,7 +1045,18 @@ class Ingress:
             if episode is not None:
                 held = self.episode_singles[episode]
                 held.append(single)
-                if capacity is not None and len(held) > capacity:
+                if full_at is not None:
+                    # The FIFO occupancy the testbench saw decides, at the fitted write lag
+                    full = full_at(link, cycle)
+                    if full is None:
+                        self.errors.append(f"single on link {link} at cycle {cycle} may or may "
+                                           "not find its FIFO full")
+                    if full:
+                        self.episode_kept.setdefault(episode, len(held) - 1)
+                        self.drops.append(("overflow", link, time, cycle))
+                        continue
+                elif capacity is not None and len(held) > capacity:
+                    self.episode_kept.setdefault(episode, capacity)
                     self.drops.append(("overflow", link, time, cycle))
                     continue
             self.singles.append(single)
@@ -1547,8 +1559,9 @@ class Model:
     leaves truly open are listed in errors, so the scenario gets fixed instead of the check.
     """
 
-    def __init__(self, stim, refused=(), responses=None, capacity=None):
+    def __init__(self, stim, refused=(), responses=None, capacity=None, full_at=None):
         self.stim = stim
+        self.full_at = full_at
         self.refused = set(refused)
         self.capacity = FIFO_DEPTH if capacity is None else capacity
         self.errors = []
@@ -1599,7 +1612,7 @@ class Model:
             self.port[(cycle, link)] = state
             if state or (state is None and (cycle, link) not in self.refused):
                 words.append((cycle, link, value))
-        ingress = Ingress(run, control, words, stim.episodes, self.capacity)
+        ingress = Ingress(run, control, words, stim.episodes, self.capacity, self.full_at)
         lag_end = run.stop if run.stop is not None else max(end, self._segment_end(run))
         ingress.find_lagging(lag_end)
         watermark = Watermark(run, ingress, max(end, self._segment_end(run)))
@@ -1893,8 +1906,8 @@ class Model:
             held = ingress.episode_singles.get(number, [])
             if not held or not result.run.start <= episode.first <= (result.run.end or POS_INF):
                 continue
-            capacity = self.capacity
-            if len(held) < capacity:
+            capacity = ingress.episode_kept.get(number, self.capacity)
+            if len(held) < capacity or capacity < 1:
                 continue
             full_from = held[capacity - 1].cycle
             place = result.table.index(result.run.local(full_from) * UNITS_PER_TICK)

@@ -2,6 +2,7 @@
 """Compare a top testbench run (.out) with the reference model on the same stimulus."""
 
 import argparse
+import bisect
 import sys
 from collections import Counter, defaultdict
 from pathlib import Path
@@ -118,8 +119,13 @@ class Checker:
         self.matched = self._match_registers()
         responses = {index: entry[4] for index, entry in self.matched.items()}
         refused = {(cycle, link) for cycle, link, _, _ in observed.refused}
-        capacity = self._fit_capacity(refused, responses) if stim.episodes else None
-        self.model = cbd_model.Model(stim, refused=refused, responses=responses, capacity=capacity)
+        capacity = full_at = None
+        if stim.episodes and observed.full_ticks:
+            full_at = self._fit_write_lag(refused, responses)
+        if stim.episodes and full_at is None:
+            capacity = self._fit_capacity(refused, responses)
+        self.model = cbd_model.Model(stim, refused=refused, responses=responses, capacity=capacity,
+                                     full_at=full_at)
         self.failures += [f"model: {error}" for error in self.model.errors]
         self.info += [f"model note: {note}" for note in dict.fromkeys(self.model.notes)]
 
@@ -260,6 +266,51 @@ class Checker:
         return self.model.control.port_state(cycle, link)
 
     # Overflow capacity
+
+    def _fit_write_lag(self, refused, responses):
+        """Fit the cycles from taking a single to writing it into its FIFO from the first burst,
+        then decide every burst single by the FIFO occupancy the testbench saw at its write.
+
+        How many singles a blocked link keeps beyond its FIFO depends on the words held behind it,
+        heartbeats included, so the occupancy decides and not a fitted count.
+        """
+        spans = {link: sorted(found) for link, found in self.observed.full_spans.items()}
+
+        def full(link, cycle):
+            chosen = spans.get(link, [])
+            index = bisect.bisect_right(chosen, (cycle, POS_INF)) - 1
+            return index >= 0 and chosen[index][0] <= cycle <= chosen[index][1]
+
+        model = cbd_model.Model(self.stim, refused=refused, responses=responses, capacity=None)
+        observed = self._observed_frames()
+        for result in model.results:
+            for number, episode in enumerate(self.stim.episodes):
+                held = result.ingress.episode_singles.get(number)
+                if not held:
+                    continue
+                index = result.table.index(held[0].time)
+                frame = result.frames[index] if 0 <= index < len(result.frames) else None
+                key = (frame.index, frame.start & cbd_model.TICK_MASK) if frame else None
+                counts = observed.get(key)
+                if counts is None:
+                    return None
+                dropped = counts.get((episode.link, cbd_model.ITEM["overflow"]), 0)
+                lags = [lag for lag in range(cbd_model.LANE + 1)
+                        if sum(full(episode.link, single.cycle + lag) for single in held)
+                        == dropped]
+                if not lags:
+                    self.failures.append(f"no write lag up to {cbd_model.LANE} cycles gives the "
+                                         f"{dropped} overflow drops of the first burst")
+                    return None
+                self.info.append(f"overflow burst of {len(held)} singles dropped {dropped}, write "
+                                 f"lag {lags[0]} to {lags[-1]} cycles")
+
+                def full_at(link, cycle):
+                    states = {full(link, cycle + lag) for lag in lags}
+                    return states.pop() if len(states) == 1 else None
+
+                return full_at
+        return None
 
     def _fit_capacity(self, refused, responses):
         """Fit the storage behind a blocked link FIFO from the first burst (see the test plan)."""
