@@ -99,9 +99,11 @@ class Generator:
     # Sweep seeds and knobs
 
     def reseed(self, seed):
+        """A scenario seed moved by the sweep seed. A sweep failure is kept as a scenario by adding
+        1000 times the sweep seed to its seed line and to every seed= and mem seed it gives."""
         if self.sweep is None:
             return seed
-        return (seed * 1_000_003 + self.sweep * 2_654_435_761) % (1 << 62)
+        return seed + 1000 * self.sweep
 
     @staticmethod
     def draw_knobs(rng):
@@ -264,7 +266,7 @@ class Generator:
             self.frame_len_min = int(words[1], 0)
         elif key == "mem":
             stall = self.knobs["stall"] if self.knobs else int(words[1], 0)
-            self.header.append(f"mem {stall} {self.reseed(int(words[2], 0)) % (1 << 31)}")
+            self.header.append(f"mem {stall} {self.reseed(int(words[2], 0))}")
         elif key in ("host", "mem_error"):
             self.header.append(" ".join(words))
         elif key == "expect":
@@ -412,7 +414,7 @@ class Generator:
     def poisson(self, words, options):
         """Background traffic, drawn by the behavioural detectors of the testbench."""
         first, last = int(words[1], 0), int(words[2], 0)
-        seed = self.reseed(self.evaluate(options.get("seed", str(self.seed))) * 7919 + first)
+        seed = self.reseed(self.evaluate(options.get("seed", str(self.seed)))) * 7919 + first
         rate = float(options.get("rate", "0.0178"))
         late_low, late_high = (int(part) for part in options.get(
             "lateness", f"0:{self.lateness - 128}").split(":"))
@@ -447,8 +449,8 @@ class Generator:
         """A run of qualified arrivals with a set number of prompt partners each, and unqualified
         fillers between them that space the arrivals by a set number of stream items."""
         first, count = int(words[1], 0), int(words[2], 0)
-        rng = np.random.default_rng(self.reseed(self.evaluate(options.get("seed", str(self.seed)))
-                                                * 104729 + first))
+        rng = np.random.default_rng(self.reseed(self.evaluate(options.get("seed", str(self.seed))))
+                                    * 104729 + first)
         primer_link = int(options.get("primer", "0"), 0)
         links = self.link_list(options.get("links", f"1-{self.links - 1}"))
         low, high = (int(part) for part in options.get("partners", "6:10").split(":"))
@@ -563,7 +565,7 @@ class Generator:
         lines += self.describe_knobs()
         if not any(line.startswith("mem ") for line in self.header):
             stall = self.knobs["stall"] if self.knobs else 0
-            lines.append(f"mem {stall} {self.reseed(1) % (1 << 31)}")
+            lines.append(f"mem {stall} {self.reseed(1)}")
         if not any(line.startswith("host ") for line in self.header):
             lines.append("host 64 64")
         lines += self.header
