@@ -113,7 +113,7 @@ class Generator:
                     WINDOW=window,
                     DELAY=int(rng.integers(window + 1, 32768)),
                     POLICY=int(rng.integers(0, 3)),
-                    stall=int(rng.integers(0, 51)))
+                    stall=int(rng.integers(1, 51)))
 
     def describe_knobs(self):
         if self.knobs is None:
