@@ -33,7 +33,7 @@ RING_DEFAULTS = dict(LM_BASE=0x10_0000, LM_SIZE=4096, FR_BASE=0x80_0000, FR_SIZE
 # Random regression outside the suite. CBD_SEED mixes a sweep seed into every seed a scenario gives,
 # and CBD_KNOBS=1 also draws the traffic rate, lateness, window, delay, policy and memory stalls
 # from it. The scenario keeps its fixed seeds when neither is set.
-SWEEP_SEED = os.environ.get("CBD_SEED")
+SWEEP_SEED = os.environ.get("CBD_SEED") or None
 SWEEP_KNOBS = os.environ.get("CBD_KNOBS", "0") not in ("", "0")
 
 
