@@ -36,6 +36,49 @@ one record changed.
    python3 dv/model/run_top.py window_edge --no-sim     # check the last .out again
    python3 dv/run_tests.py -k 'poisson|triple'
 
+Random sweeps
+~~~~~~~~~~~~~
+
+Every scenario keeps its own seeds, so the suite draws the same traffic on every run. For a random
+regression outside the suite, ``gen_stim.py`` reads two environment variables. ``CBD_SEED=n`` adds 1000 n
+to the ``seed`` line, to every ``seed=`` of the ``poisson`` and ``dense`` commands and to the seed of the
+``mem`` line. The scenario is otherwise unchanged. ``CBD_KNOBS=1`` also draws from the same seed a factor
+of 0.25 to 1 on every traffic rate, the upper end of the lateness range (for spans that give no
+``lateness=`` of their own), ``WINDOW``, ``DELAY`` and ``POLICY`` in every ``set`` line, and memory stalls
+of 1 to 50 % of cycles. The drawn values are written in a comment near the top of the stimulus. Knobs
+suit only the scenarios whose checks do not depend on their settings (``poisson_basic_*``,
+``dma_backpressure_*``, ``stop_rerun``, ``reset_midtraffic``, ``silent_midframe`` and ``lagging_link``).
+A scenario with directed words placed around a window or a delay will fail under knobs for reasons of
+its own.
+
+We run one seed at a time and keep the files of every failure, since the next run overwrites them.
+
+.. code-block:: sh
+
+   for seed in $(seq 1 40); do
+     CBD_SEED=$seed CBD_KNOBS=1 python3 dv/model/run_top.py stop_rerun > build/top/sweep.log ||
+       { mkdir -p build/sweep/$seed && cp build/top/stop_rerun.* build/top/sweep.log build/sweep/$seed/; }
+   done
+
+A failing seed becomes a scenario of its own. Copy the scenario and add 1000 n to its seeds, and write
+the drawn knob values into its ``set``, ``poisson`` and ``mem`` lines. For example, ``overflow`` at
+``CBD_SEED=1013`` is ``overflow_phase`` with ``seed 1013101``.
+
+The formal simulation tests take another stream with ``+verilator+seed+N``. Once
+``dv/run_tests.py -k formal_sim`` has built them, any seed runs on the binary directly.
+
+.. code-block:: sh
+
+   build/test/formal_sim/obj/Vtb_cbd_conservation +verilator+rand+reset+2 +name=formal_sim +verilator+seed+101
+
+Two sweep failures are kept as scenarios and marked ``known``. In ``overflow_phase`` the second burst
+comes half a heartbeat period later than the first relative to the other links, and the storage behind
+the blocked link differs by one word between the bursts. The RTL drops exactly the singles that find
+the FIFO full, but the checker fits one capacity from the first burst and expects one more drop in the
+second. In ``stop_delay_skip`` a single stamped past the stop time reaches the sorter with the last slot,
+and the five qualified singles just ahead of it are counted under ``delay_skip`` although none of the
+three skip reasons holds.
+
 Scenarios
 ---------
 
