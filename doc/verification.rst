@@ -61,8 +61,8 @@ We run one seed at a time and keep the files of every failure, since the next ru
    done
 
 A failing seed becomes a scenario of its own. Copy the scenario and add 1000 n to its seeds, and write
-the drawn knob values into its ``set``, ``poisson`` and ``mem`` lines. For example, ``overflow`` at
-``CBD_SEED=1013`` is ``overflow_phase`` with ``seed 1013101``.
+the drawn knob values into its ``set``, ``poisson`` and ``mem`` lines. For example, ``overflow_phase``
+is ``overflow`` at ``CBD_SEED=1013`` (``seed 1013101``), cut to its first two bursts.
 
 The formal simulation tests take another stream with ``+verilator+seed+N``. Once
 ``dv/run_tests.py -k formal_sim`` has built them, any seed runs on the binary directly.
