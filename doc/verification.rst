@@ -74,8 +74,8 @@ The formal simulation tests take another stream with ``+verilator+seed+N``. Once
 Two sweep failures are kept as scenarios and marked ``known``. In ``overflow_phase`` the second burst
 comes half a heartbeat period later than the first relative to the other links, and the storage behind
 the blocked link differs by one word between the bursts. The RTL drops exactly the singles that find
-the FIFO full, but the checker fits one capacity from the first burst and expects one more drop in the
-second. In ``stop_delay_skip`` a single stamped past the stop time reaches the sorter with the last slot,
+the FIFO full, so a capacity fitted once from the first burst predicts one drop too many in the second,
+and each burst must be decided on its own. In ``stop_delay_skip`` a single stamped past the stop time reaches the sorter with the last slot,
 and the five qualified singles just ahead of it are counted under ``delay_skip`` although none of the
 three skip reasons holds.
 
