@@ -30,9 +30,7 @@ WIDE_REGISTERS = {
 }
 RING_DEFAULTS = dict(LM_BASE=0x10_0000, LM_SIZE=4096, FR_BASE=0x80_0000, FR_SIZE=1024)
 
-# Random regression outside the suite. CBD_SEED mixes a sweep seed into every seed a scenario gives,
-# and CBD_KNOBS=1 also draws the traffic rate, lateness, window, delay, policy and memory stalls
-# from it. The scenario keeps its fixed seeds when neither is set.
+# Sweep settings for random runs outside the suite. Without CBD_SEED a scenario keeps its own seeds.
 SWEEP_SEED = os.environ.get("CBD_SEED") or None
 SWEEP_KNOBS = os.environ.get("CBD_KNOBS", "0") not in ("", "0")
 
