@@ -144,8 +144,8 @@ Results
 -------
 
 Every figure below was measured by ``make synth`` at the slow corner (SS, 0.63 V, 100 C) before
-placement. Slack is given overall and for paths between registers and macros only. Not every row
-is on the RTL of this revision, and the paragraph after the tables says which are not.
+placement. Slack is given overall and for paths between registers and macros only. The paragraph
+after the tables says which RTL each row was measured on.
 
 .. list-table::
    :header-rows: 1
@@ -162,35 +162,35 @@ is on the RTL of this revision, and the paragraph after the tables says which ar
    * - ingress
      - ``cbd_link_ingress``
      - large
-     - 5,553
+     - 9,222
      - 1
-     - 1,076
-     - 825
-     - 1,450
+     - n/a
+     - 817
+     - n/a
    * - merge
      - ``cbd_merge``
      - large
-     - 229,488
+     - 222,208
      - 0
-     - 29,320
-     - 579
-     - 1,178
+     - 28,689
+     - 551
+     - 1,171
    * - sorter
      - ``cbd_sorter``
      - large
-     - 170,234
+     - 232,778
      - 2
-     - 22,062
-     - 255
-     - 255
+     - 31,285
+     - 414
+     - 414
    * - acct
      - ``cbd_acct``
      - large
-     - 143,229
+     - 145,762
      - 28
-     - 21,491
+     - 21,874
      - 961
-     - 1,404
+     - 1,401
    * - frame_stats
      - ``cbd_frame_stats``
      - large
@@ -226,19 +226,19 @@ is on the RTL of this revision, and the paragraph after the tables says which ar
    * - top_small
      - ``cbd_top``
      - small
-     - 516,570
+     - 525,857
      - 12
-     - 70,687
-     - -8.2
-     - -8.2
+     - 73,382
+     - 447
+     - 447
    * - top_large
      - ``cbd_top``
      - large
-     - 1,076,458
+     - 1,189,399
      - 72
-     - 150,678
-     - 221
-     - 221
+     - 165,318
+     - 392
+     - 392
 
 The worst paths run between these points. Flop names are given without the suffix Yosys adds.
 
@@ -253,14 +253,14 @@ The worst paths run between these points. Flop names are given without the suffi
      - ``i_enable`` to ``o_tready``
      - ``single_held_r`` to ``u_fifo_ram.g_macro.g_tile[0].g_64x64.u_macro``
    * - merge
-     - ``i_start`` to ``o_item_ready[0]``
-     - ``g_node[24].u_node.g_queue[1].entry_r[230]`` to ``g_node[24].u_node.g_queue[1].entry_r[221]``
+     - ``i_start`` to ``o_item_ready[1]``
+     - ``g_node[3].u_node.g_queue[0].entry_r[222]`` to a flop of the same node
    * - sorter
-     - ``w_item_r[168]`` to ``u_stats.shares_r[225]``
+     - ``w_item_r[168]`` to ``u_records.r1_clock_r[10]``
      - the same
    * - acct
      - ``i_rd_module[3]`` to ``u_counters.u_stream_bank.g_ram[0].u_ram.g_macro.read_done_r``
-     - ``u_counters.stream_r[9]`` to ``u_counters.u_stream_bank.g_field[8].g_bank[1].acc_r[165]``
+     - ``u_counters.stream_r[8]`` to ``u_counters.u_stream_bank.g_field[9].g_bank[1].acc_r[71]``
    * - frame_stats
      - ``i_stats[12]`` to ``u_bank.g_field[2].g_bank[1].acc_r[130]``
      - ``u_bank.g_ram[0].u_ram.g_macro.g_tile[0].g_32x46.u_macro`` to ``u_bank.s2_data_r[78]``
@@ -274,43 +274,36 @@ The worst paths run between these points. Flop names are given without the suffi
      - ``i_dma_idle`` to ``u_regs.o_shadow_set[174]``
      - ``u_regs.wr_offset_r[5]`` to ``u_regs.o_shadow_accept[704]``
    * - top_small
-     - ``u_sorter.w_latched_r`` to ``u_sorter.u_stats.shares_r[117]``
+     - ``u_sorter.w_latched_r`` to ``u_sorter.u_records.r1_clock_r[0]``
      - the same
    * - top_large
-     - ``u_sorter.w_item_r[168]`` to ``u_sorter.u_stats.shares_r[214]``
+     - ``u_sorter.w_item_r[168]`` to ``u_sorter.u_records.r1_clock_r[0]``
      - the same
 
 Which RTL each row was measured on:
 
-- ingress: this revision, 9,222 cells and +817 ps. The row above is from before the stop refile.
-- merge, sorter, acct, frame_stats, decay, dma, ctrl: the RTL before this round. Since then the sorter
-  gained the partner store (its record module went from about 6,700 to 19,100 flops), the accountant
-  the shared stop bank, and the merge the 2^30-unit limit. Decay, dma, ctrl and frame statistics are
-  unchanged.
-- top_small: the RTL before the partner store, with every module above 2000 gate equivalents kept,
-  so it has 58 kept boundaries. The path it fails on has since been shortened in the sorter (the
-  statistics take the final join alone), and it has not been synthesized again with either change.
-- top_large: the RTL before the partner store, with the unit tops kept as in ``syn/config.mk`` now.
-  Its record queue was then one array of 5,824 bits, so that run raised ``SYNTH_MEMORY_MAX_BITS`` to
-  8192. The queue is now four banks of 2,912 bits and needs no such setting.
+- merge, sorter, acct, top_small and top_large: the RTL with the partner store of the sorter, the shared
+  stop bank of the accountant and the 2^30-unit merge limit. The RTL changes made after these runs are
+  listed under Changes since the runs below.
+- ingress: the same RTL, 9,222 cells and +817 ps. Its area and register figures come from an earlier
+  run before the stop refile.
+- frame_stats, decay, dma and ctrl: an earlier revision. Their RTL has not changed since.
 
-The unit runs took 2 to 18 minutes each, six at a time on a shared machine with 8 cores, and the
-sorter takes longest. The small build took 28 minutes alone on a loaded machine, 21 of them in Yosys
-with a peak of 1.7 GB. The large build took 102 minutes alongside two layouts, 92 of them in Yosys
-with a peak of 4.1 GB. Its units in the netlist come to 225,923 cells of merge, 201,509 of frame
-statistics, 166,310 of sorter, 145,710 of accountant, 33,965 of DMA, 28,992 of control, 19,981 of
-decay and 7,891 to 7,961 per link ingress, with 34 cells at the top.
+The unit runs took 20 to 30 minutes each, two at a time on a machine shared with two layouts. The
+small build took 57 minutes and the large build 96 minutes, most of it in Yosys, with peaks of 1.8
+and 4.3 GB.
 
-The large build meets timing with 221 ps to spare. Its worst path is the sorter's path into the
-statistics shares, as in the sorter run alone (255 ps), and no path between units comes close.
+Both builds meet timing. The worst path of each is in the sorter, from the latched watermark or the
+item register into the clock field of the record queue (``u_records.r1_clock_r``), as in the sorter
+run alone (+414 ps). The statistics path that failed an earlier small build by 8.2 ps (through
+``u_sorter.u_stats.shares_r``, with 58 kept boundaries) now takes the final join alone and no longer
+shows among the worst paths. No path between units comes close to the worst one. The SDC has no
+exception beyond the reset one described above, and the clock was not relaxed.
 
-The small build fails timing by 8.2 ps on 60 endpoints, all of them between registers. Every failing
-path starts at ``u_sorter.w_latched_r`` and ends at one of the ``u_sorter.u_stats.shares_r`` flops.
-The path leaves the sorter for the delayed window (``u_sorter.u_delayed``), comes back through a
-chain of OR4 and OR5 gates in the sorter, and enters the statistics, so it crosses three of the 58
-kept boundaries of that run. Synthesized flat on the earlier RTL, the small build had 380,022 cells,
-55,553 um^2 and 317 ps of slack on the same start and end points. We have not relaxed the clock or
-added an exception for this path.
+Changes since the runs
+~~~~~~~~~~~~~~~~~~~~~
+
+None yet.
 
 Reading the figures
 -------------------
