@@ -5,6 +5,7 @@ import argparse
 import os
 import re
 import resource
+import shutil
 import subprocess
 import sys
 import time
@@ -26,6 +27,7 @@ TOP_LIST = ROOT / "dv/top/tb_cbd_top_small.f"
 RTL_LIST = ROOT / "rtl/cbd_common.f"
 SMALL_SIZES = dict(NUM_LINKS=8, WINDOW_DEPTH=16, DELAY_DEPTH=64)
 SEED = 1
+CELL_GROUPS = ("AO", "OA", "INVBUF", "SIMPLE", "SEQ")
 
 
 def frame_len_min():
@@ -37,18 +39,39 @@ def frame_len_min():
     return int(found.group(1).replace("_", ""))
 
 
-def cell_models():
+def platform():
     flow = os.environ.get("FLOW_HOME")
     if not flow:
         raise SystemExit("FAIL gate FLOW_HOME is not set")
-    folder = Path(flow) / "platforms/asap7/verilog/stdcell"
+    return Path(flow) / "platforms/asap7"
+
+
+def cell_models():
+    folder = platform() / "verilog/stdcell"
     models = sorted(folder.glob("*RVT*.v")) + [folder / "empty.v"]
     if len(models) < 2 or not all(path.exists() for path in models):
         raise SystemExit(f"FAIL gate no ASAP7 cell models in {folder}")
     return models
 
 
+def cell_libraries():
+    """The RVT Liberty files of the typical corner, one per cell group."""
+    folder = platform() / "lib/NLDM"
+    libraries = []
+    for group in CELL_GROUPS:
+        found = sorted(folder.glob(f"asap7sc7p5t_{group}_RVT_TT_nldm_*.lib*"))
+        if len(found) != 1:
+            raise SystemExit(f"FAIL gate expected one {group} RVT TT library in {folder}, "
+                             f"found {len(found)}")
+        libraries.append(found[0])
+    return libraries
+
+
+PEAK_GB = {}
+
+
 def run(command, log, timeout, memory_gb):
+    """Run one step, keep its peak resident memory (children included) in PEAK_GB[log]."""
     def limit():
         if memory_gb:
             size = memory_gb << 30
@@ -56,12 +79,24 @@ def run(command, log, timeout, memory_gb):
 
     started = time.monotonic()
     with open(log, "w") as handle:
-        try:
-            result = subprocess.run(command, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT,
-                                    timeout=timeout, preexec_fn=limit)
-        except subprocess.TimeoutExpired:
-            return None, time.monotonic() - started
-    return result.returncode, time.monotonic() - started
+        process = subprocess.Popen(command, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT,
+                                   preexec_fn=limit, start_new_session=True)
+        while True:
+            pid, status, usage = os.wait4(process.pid, os.WNOHANG)
+            if pid:
+                break
+            if time.monotonic() - started > timeout:
+                os.killpg(process.pid, 9)
+                os.wait4(process.pid, 0)
+                return None, time.monotonic() - started
+            time.sleep(0.5)
+    PEAK_GB[log] = usage.ru_maxrss / (1 << 20)
+    code = os.waitstatus_to_exitcode(status)
+    return code, time.monotonic() - started
+
+
+def peak(log):
+    return f", peak {PEAK_GB[log]:.1f} GB" if log in PEAK_GB else ""
 
 
 def stimulus_text(name):
@@ -113,7 +148,8 @@ def reset_check(name, netlist, timeout, memory_gb):
     command = ["iverilog", "-g2012", "-s", "tb_cbd_gate", "-o", str(binary), str(RESET_BENCH),
                str(netlist), str(MACRO_MODELS)] + [str(path) for path in cell_models()]
     code, seconds = run(command, folder / "build.log", timeout, memory_gb)
-    print(f"  Icarus build {seconds:.0f} s, log build/gate/icarus/build.log")
+    print(f"  Icarus build {seconds:.0f} s{peak(folder / 'build.log')}, "
+          "log build/gate/icarus/build.log")
     if code != 0:
         print(f"FAIL gate {name}: Icarus build " + ("timed out" if code is None else "failed"))
         return False
@@ -124,7 +160,8 @@ def reset_check(name, netlist, timeout, memory_gb):
     lines = log.read_text(errors="replace").splitlines()
     cycles = cycles_of(lines)
     speed = f", {cycles / seconds:.1f} cycles/s" if cycles and seconds else ""
-    print(f"  Icarus simulation {seconds:.0f} s{speed}, log build/gate/icarus/{name}.log")
+    print(f"  Icarus simulation {seconds:.0f} s{speed}{peak(log)}, "
+          f"log build/gate/icarus/{name}.log")
     for line in lines:
         if line.startswith(("tb:", "ERROR", "FAIL")):
             print(f"  {line}")
@@ -156,14 +193,57 @@ def packages():
             if re.search(r"^package\s", path.read_text(), flags=re.M)]
 
 
-def rename_top(netlist, target):
-    """The shell takes the name cbd_top, so the netlist's own top is renamed in a copy."""
-    text = netlist.read_text()
-    text, count = re.subn(r"^module cbd_top\s*\(", "module cbd_top_netlist(", text, flags=re.M)
-    if count != 1:
-        raise SystemExit(f"FAIL gate found {count} cbd_top modules in {netlist}")
-    if not target.exists() or target.read_text() != text:
-        target.write_text(text)
+def flatten(netlist, target, timeout, memory_gb):
+    """Every standard cell becomes the logic of its Liberty function, all in one module.
+
+    The cleanup drops only logic without a load, mostly the second flop Yosys builds for the
+    inverted state of every DFFHQx4. The macros stay instances.
+    """
+    libraries = cell_libraries()
+    inputs = [netlist, MACRO_MODELS, Path(__file__)] + libraries
+    newest = max(path.stat().st_mtime for path in inputs)
+    if target.exists() and target.stat().st_mtime >= newest:
+        print("  Flat netlist is up to date")
+        return True
+
+    script = [f"read_liberty -ignore_miss_func {path}" for path in libraries]
+    script += [
+        f"read_verilog -sv -lib {MACRO_MODELS}",
+        f"read_verilog {netlist}",
+        "hierarchy -check -top cbd_top",
+        "stat -top cbd_top",
+        "flatten -noscopeinfo",
+        "opt_clean -purge",
+        "select -assert-none t:* t:$_* %d t:fakeram7_* %d t:fakeregfile_* %d",
+        "rename cbd_top cbd_top_netlist",
+        "stat",
+        f"write_verilog -noattr {target}.part",
+    ]
+    folder = target.parent
+    (folder / "flatten.ys").write_text("\n".join(script) + "\n")
+    target.unlink(missing_ok=True)
+    log = folder / "flatten.log"
+    os.environ["TMPDIR"] = str(folder)
+    command = ["yosys", "-q", "-l", str(log.with_suffix(".yosys.log")), str(folder / "flatten.ys")]
+    code, seconds = run(command, log, timeout, memory_gb)
+    print(f"  Yosys flatten {seconds:.0f} s{peak(log)}, log build/gate/verilator/flatten.log")
+    if code != 0:
+        print("FAIL gate: Yosys flatten " + ("timed out" if code is None else "failed"))
+        return False
+    Path(f"{target}.part").rename(target)
+
+    # Cell counts before and after
+    cells = len(re.findall(r"^\s+\w+_ASAP7_75t_R\s", netlist.read_text(), flags=re.M))
+    text = log.with_suffix(".yosys.log").read_text(errors="replace")
+    flat = text[text.rindex("=== cbd_top_netlist ==="):]
+    gates = re.search(r"^\s+(\d+)\s+cells$", flat, flags=re.M)
+    flops = re.search(r"^\s+(\d+)\s+\$_DFF_P_$", flat, flags=re.M)
+    if not (cells and gates and flops):
+        print("FAIL gate: no cell counts in build/gate/verilator/flatten.yosys.log")
+        return False
+    print(f"  Netlist {cells} standard cells, flat {gates[1]} gates and macros, of which "
+          f"{flops[1]} flops")
+    return True
 
 
 def rtl_run(name, text, folder, timeout):
@@ -218,24 +298,31 @@ def singles_run(name, netlist, timeout, memory_gb, jobs, rtl):
     if rtl:
         return rtl_run(name, text, folder, timeout)
 
-    # Build, unless the binary is newer than every input
-    copy = folder / "cbd_top_netlist.v"
-    rename_top(netlist, copy)
-    sources = (packages() + listed_files(TOP_LIST) + [SHELL, copy, MACRO_MODELS] +
-               cell_models())
+    # Flatten, then build unless the binary is newer than every input
+    flat = folder / "cbd_top_netlist.v"
+    if not flatten(netlist, flat, timeout, memory_gb):
+        return False
+    sources = packages() + listed_files(TOP_LIST) + [SHELL, flat, MACRO_MODELS]
     binary = folder / "obj" / "Vtb"
     newest = max(path.stat().st_mtime for path in sources)
     if binary.exists() and binary.stat().st_mtime >= newest:
         print("  Verilator build is up to date")
     else:
+        # We compile the model at -O0, because gcc at -Os took minutes per file of the flat
+        # netlist and the run is short.
         sizes = [f"-G{key}={value}" for key, value in SMALL_SIZES.items()]
         command = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint",
-                   "-Wno-style", "-Wno-SPECIFYIGN", "--timescale", "1ns/1ps",
+                   "-Wno-style", "--timescale", "1ns/1ps",
                    "--x-assign", "unique", "--x-initial", "unique", "-j", str(jobs),
+                   "-MAKEFLAGS", "OPT_FAST=-O0",
                    "--top-module", "tb", *sizes, f"-GFRAME_LEN_MIN={limit}",
                    "-Mdir", str(folder / "obj"), "-o", "Vtb"] + [str(path) for path in sources]
         code, seconds = run(command, folder / "build.log", timeout, memory_gb)
-        print(f"  Verilator build {seconds:.0f} s, log build/gate/verilator/build.log")
+        print(f"  Verilator build {seconds:.0f} s{peak(folder / 'build.log')}, "
+              "log build/gate/verilator/build.log")
+        for line in (folder / "build.log").read_text(errors="replace").splitlines():
+            if line.startswith("- Verilator: Walltime"):
+                print(f"  {line[2:]}")
         if code != 0 or not binary.exists():
             print(f"FAIL gate {name}: Verilator build " +
                   ("timed out" if code is None else "failed"))
@@ -249,7 +336,8 @@ def singles_run(name, netlist, timeout, memory_gb, jobs, rtl):
     lines = log.read_text(errors="replace").splitlines()
     cycles = cycles_of(lines)
     speed = f", {cycles / seconds:.0f} cycles/s" if cycles and seconds else ""
-    print(f"  Verilator simulation {seconds:.0f} s{speed}, log build/gate/verilator/{name}.log")
+    print(f"  Verilator simulation {seconds:.0f} s{speed}{peak(log)}, "
+          f"log build/gate/verilator/{name}.log")
     for line in lines:
         if line.startswith(("tb: ", "ERROR", "FAIL", "%Error")) and "latency" not in line:
             print(f"  {line}")
@@ -295,6 +383,13 @@ def main():
         print(f"FAIL gate: no netlist {netlist}, run make synth first")
         return 1
     WORK.mkdir(parents=True, exist_ok=True)
+
+    tools = {None: ("iverilog", "vvp", "yosys", "verilator"), "reset": ("iverilog", "vvp"),
+             "singles": ("yosys", "verilator")}[args.only]
+    missing = [tool for tool in tools if not shutil.which(tool)]
+    if missing:
+        print(f"FAIL gate: {', '.join(missing)} not on PATH")
+        return 1
 
     passed = True
     if args.only in (None, "reset"):
