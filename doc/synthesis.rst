@@ -485,11 +485,12 @@ Gate-level simulation
 
 ``make gate`` runs two checks, one after the other, on the netlist of the small build that
 ``make synth`` leaves in ``build/synth/top_small/results/asap7/top_small/base/1_2_yosys.v``. Both
-simulate the ASAP7 RVT cell models of the platform and the macro models of
+take the logic of the standard cells from the ASAP7 RVT files of the platform and the macros from
 ``dv/common/asap7_macro_models.sv``, without delays, so ``FLOW_HOME`` must be set.
 ``dv/gate/run_gate.py`` runs them, and ``make gate GATE_ARGS="--only reset"`` or
 ``GATE_ARGS="--only singles"`` runs one. Each step stops after two hours and each process is
-capped at 10 GB (``--timeout``, ``--memory-gb``).
+capped at 10 GB of address space (``--timeout``, ``--memory-gb``). A missing netlist, tool, cell
+library or testbench output fails the run.
 
 Reset from X
 ~~~~~~~~~~~~
@@ -536,17 +537,31 @@ model the netlist's ``FRAME_LEN_MIN`` of 450,000 ticks in place of the 20,000 of
 Singles in Verilator
 ~~~~~~~~~~~~~~~~~~~~
 
-Verilator 5.052 reads the UDP tables of the cell models and ignores their specify blocks, and a flop
-and an AO22 cell alone gave the outputs we expected. So the netlist can go under the top-level
-testbench ``dv/top/tb_cbd_top.sv`` as it is. The runner copies the netlist to
-``build/gate/verilator/`` with its top renamed to ``cbd_top_netlist``, and
-``dv/gate/cbd_top_gate.sv`` takes the name ``cbd_top`` and the parameters the testbench sets. It
-stops at time zero unless they are the small build with ``FRAME_LEN_MIN`` 450,000. The testbench
-also probes a few unit ports (ingress lanes, merge output and events, sorter events) for its latency
-probe and coverage. The netlist has them only as bit vectors under escaped instance names, so the
-shell ties them to zero, and the gate run measures neither decision latency nor coverage. Everything
-else is as in the RTL runs: the detector models, the host model on the AXI4 port, the protocol
-monitors, and ``dv/model/check.py`` on the words the netlist took.
+Verilator gets the netlist as plain gates and flops. The runner has Yosys read the RVT Liberty
+files of the platform at the typical corner (the AO, OA, INVBUF, SIMPLE and SEQ groups), which
+turns every cell into the logic of its ``function`` and ``ff`` attributes. Yosys then flattens the
+netlist into one module, runs ``opt_clean -purge`` and writes
+``build/gate/verilator/cbd_top_netlist.v``. Nothing is synthesized again and no logic is
+simplified. ``opt_clean`` removes only gates without a load and merges wires that are joined, so it
+cannot change the value of any port. What it removes is mostly the second flop that Yosys builds
+for the inverted state (``IQN``) of every ``DFFHQx4``, whose cell has no pin for it. The macros stay
+instances of their models. Any cell left unmapped fails the run, and this is what a clock-gating
+cell would do, because the ``ICG`` cells of the library have no function for Yosys to read.
+
+Before it flattens, the runner proves with a SAT miter in Yosys that the Liberty function of every
+combinational cell type in the netlist equals the Verilog model of that cell, which is what the
+Icarus run simulates. Yosys cannot parse the specify blocks of the models, so it reads copies
+without them in ``build/gate/verilator/models/``. The flops are taken from the ``ff`` groups of
+the Liberty file alone, because their Verilog models are UDP tables that Yosys cannot read.
+
+``dv/gate/cbd_top_gate.sv`` takes the name ``cbd_top`` and the parameters the top-level testbench
+``dv/top/tb_cbd_top.sv`` sets, and instantiates the flat module ``cbd_top_netlist``. It stops at
+time zero unless the parameters are the small build with ``FRAME_LEN_MIN`` 450,000. The testbench
+also probes a few unit ports (ingress lanes, merge output and events, sorter events) for its
+latency probe and coverage. These are gone in the flat netlist, so the shell ties them to zero,
+and the gate run measures neither decision latency nor coverage. Everything else is as in the RTL
+runs: the detector models, the host model on the AXI4 port, the protocol monitors, and
+``dv/model/check.py`` on the words the netlist took.
 
 Verilator is two-state, and every flop starts from a random value (seed 1, as in the RTL runs). So
 this run checks that reset brings the netlist from a random state to a working one, and the Icarus
@@ -583,16 +598,56 @@ The netlist is the hierarchical one of the Results section above (516,570 cells 
      - Not run. The Verilator build was stopped after 1,532 s, still in its front end at 5.2 GB
        with no C++ written yet
 
-The time goes into the front end of Verilator, and it grows a little faster than the cell count. On
-the loaded machine one module of 4,000 AND2 cells took 10 s to verilate and one of 8,000 took
-24.5 s. Flops cost more, since 4,000 of them took 37 s with the UDP models and 13 s with the
-behavioural ``dff.v`` of the platform. At these rates the 516,570 cells of the small build need well
-over an hour before the C++ compile starts. Hierarchical verilation (``--hierarchical`` with one
-``hier_block`` per netlist module) does not help on this machine, because every block verilates with
-the whole design loaded at about 3 GB. Four at a time left 4 GB free, so we stopped it after three
-minutes. Icarus cannot stand in for it in the same day, because at 3.2 cycles per second the 24,040
-cycles of ``gate_singles`` would take more than two hours, and the Icarus testbench has no link
-drivers and no host memory.
+Verilator build time
+~~~~~~~~~~~~~~~~~~~~
+
+The first singles run gave Verilator the netlist with the Verilog cell models, and it was stopped
+after 1,532 s, still in its front end at 5.2 GB. Verilator's time follows the number of signals and statements
+it holds after inlining, and it is spread over many passes, so neither the UDPs, the specify blocks
+(which it skips) nor the kept unit hierarchy is the cause on its own. We measured this on the
+netlist of the control unit (28,007 cells, 4,620 flops) and on the sorter of the large build,
+with only Verilator's own step timed:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 18 18 18
+
+   * - Input
+     - Size
+     - Verilator
+     - Peak memory
+   * - Control, Verilog cell models
+     - 28,007 cells
+     - 59 s
+     - 0.72 GB
+   * - Control, flat, no cleanup
+     - 111,991 gates
+     - 61 s
+     - 0.96 GB
+   * - Same, ``-fno-dfg``
+     - 111,991 gates
+     - 58 s
+     - 0.82 GB
+   * - Same, ``-O0``
+     - 111,991 gates
+     - 99 s
+     - 1.41 GB
+   * - Control, flat, cleaned up
+     - 74,744 gates
+     - 36 s
+     - 0.39 GB
+   * - Sorter (large build), flat, cleaned up
+     - 381,388 gates
+     - 200 s
+     - 1.92 GB
+
+No pass took more than 4.1 s of the 59 s of the first row (inlining, scheduling, DFG and emit
+each about that). Flattening alone gained nothing, because the unused half of every flop and the
+wire names of every former cell stay. The cleanup cut the control unit to 36 s, and the sorter
+shows that the time then grows in proportion to the gates. The C++ compile cost more than
+Verilator. At the default ``-Os``, gcc built 37 of the sorter's 61 files in 10 minutes with four
+jobs, and at ``-O0`` it built the other 24 in 110 s. The machine had a load of about 30 on its
+8 cores during these runs.
 
 Not run
 -------

@@ -193,6 +193,60 @@ def packages():
             if re.search(r"^package\s", path.read_text(), flags=re.M)]
 
 
+def check_cells(cells, folder, timeout, memory_gb):
+    """Prove that the Liberty function of every combinational cell used equals its Verilog model.
+
+    Yosys cannot parse the specify blocks of the models, so we read copies without them and skip
+    the flop UDPs through their include guards. Flops come from the ff groups alone.
+    """
+    models = {path: path.read_text() for path in cell_models()}
+    sequential = set()
+    combinational = {}
+    for path, text in models.items():
+        for cell in re.findall(r"^module\s+(\w+)", text, flags=re.M):
+            if "_SEQ_" in path.name:
+                sequential.add(cell)
+            else:
+                combinational[cell] = path
+    unknown = sorted(cells - sequential - set(combinational))
+    if unknown:
+        print(f"FAIL gate: no Verilog model for {', '.join(unknown)}")
+        return False
+
+    copies = folder / "models"
+    copies.mkdir(exist_ok=True)
+    guards = set()
+    for path in set(combinational.values()):
+        text = models[path]
+        guards.update(re.findall(r"^`define\s+(_udp_def_\w+)", text, flags=re.M))
+        text = re.sub(r"^\s*specify\b.*?^\s*endspecify\b", "", text, flags=re.S | re.M)
+        (copies / path.name).write_text(text)
+    defines = " ".join(f"-D{guard}" for guard in sorted(guards))
+
+    used = sorted(cells - sequential)
+    script = [f"read_liberty -ignore_miss_func {path}" for path in cell_libraries()]
+    script += ["design -stash liberty"]
+    script += [f"read_verilog {defines} {copies / path.name}"
+               for path in sorted(set(combinational.values()))]
+    script += ["design -stash model"]
+    for cell in used:
+        script += [f"design -copy-from liberty -as liberty_{cell} {cell}",
+                   f"design -copy-from model -as model_{cell} {cell}",
+                   f"miter -equiv -flatten -make_assert liberty_{cell} model_{cell} miter",
+                   "sat -verify -prove-asserts miter",
+                   "design -reset"]
+    (folder / "cells.ys").write_text("\n".join(script) + "\n")
+    log = folder / "cells.log"
+    code, seconds = run(["yosys", "-q", str(folder / "cells.ys")], log, timeout, memory_gb)
+    if code != 0:
+        print("FAIL gate: a Liberty function differs from its Verilog model, or the proof did not "
+              "run, log build/gate/verilator/cells.log")
+        return False
+    print(f"  Liberty functions of {len(used)} combinational cell types equal their Verilog "
+          f"models, {len(cells) - len(used)} flop types, {seconds:.0f} s")
+    return True
+
+
 def flatten(netlist, target, timeout, memory_gb):
     """Every standard cell becomes the logic of its Liberty function, all in one module.
 
@@ -205,6 +259,14 @@ def flatten(netlist, target, timeout, memory_gb):
     if target.exists() and target.stat().st_mtime >= newest:
         print("  Flat netlist is up to date")
         return True
+
+    folder = target.parent
+    target.unlink(missing_ok=True)
+    os.environ["TMPDIR"] = str(folder)
+    text = netlist.read_text()
+    cells = re.findall(r"^\s+(\w+_ASAP7_75t_R)\s", text, flags=re.M)
+    if not check_cells(set(cells), folder, timeout, memory_gb):
+        return False
 
     script = [f"read_liberty -ignore_miss_func {path}" for path in libraries]
     script += [
@@ -219,11 +281,8 @@ def flatten(netlist, target, timeout, memory_gb):
         "stat",
         f"write_verilog -noattr {target}.part",
     ]
-    folder = target.parent
     (folder / "flatten.ys").write_text("\n".join(script) + "\n")
-    target.unlink(missing_ok=True)
     log = folder / "flatten.log"
-    os.environ["TMPDIR"] = str(folder)
     command = ["yosys", "-q", "-l", str(log.with_suffix(".yosys.log")), str(folder / "flatten.ys")]
     code, seconds = run(command, log, timeout, memory_gb)
     print(f"  Yosys flatten {seconds:.0f} s{peak(log)}, log build/gate/verilator/flatten.log")
@@ -233,7 +292,6 @@ def flatten(netlist, target, timeout, memory_gb):
     Path(f"{target}.part").rename(target)
 
     # Cell counts before and after
-    cells = len(re.findall(r"^\s+\w+_ASAP7_75t_R\s", netlist.read_text(), flags=re.M))
     text = log.with_suffix(".yosys.log").read_text(errors="replace")
     flat = text[text.rindex("=== cbd_top_netlist ==="):]
     gates = re.search(r"^\s+(\d+)\s+cells$", flat, flags=re.M)
@@ -241,7 +299,7 @@ def flatten(netlist, target, timeout, memory_gb):
     if not (cells and gates and flops):
         print("FAIL gate: no cell counts in build/gate/verilator/flatten.yosys.log")
         return False
-    print(f"  Netlist {cells} standard cells, flat {gates[1]} gates and macros, of which "
+    print(f"  Netlist {len(cells)} standard cells, flat {gates[1]} gates and macros, of which "
           f"{flops[1]} flops")
     return True
 
