@@ -539,9 +539,11 @@ Singles in Verilator
 
 Verilator gets the netlist as plain gates and flops. The runner has Yosys read the RVT Liberty
 files of the platform at the typical corner (the AO, OA, INVBUF, SIMPLE and SEQ groups), which
-turns every cell into the logic of its ``function`` and ``ff`` attributes. Yosys then flattens the
-netlist into one module, runs ``opt_clean -purge`` and writes
-``build/gate/verilator/cbd_top_netlist.v``. Nothing is synthesized again and no logic is
+turns every cell into the logic of its ``function`` and ``ff`` attributes. Each module of the
+netlist (every unit top and ``cbd_top``) is flattened in a Yosys process of its own, followed by
+``opt_clean -purge``, so a unit becomes one module of gates and the top keeps the units as
+instances. The whole netlist in one process grew past 7.6 GB. The modules are written together
+to ``build/gate/verilator/cbd_top_netlist.v``. Nothing is synthesized again and no logic is
 simplified. ``opt_clean`` removes only gates without a load and merges wires that are joined, so it
 cannot change the value of any port. What it removes is mostly the second flop that Yosys builds
 for the inverted state (``IQN``) of every ``DFFHQx4``, whose cell has no pin for it. The macros stay
@@ -555,12 +557,12 @@ without them in ``build/gate/verilator/models/``. The flops are taken from the `
 the Liberty file alone, because their Verilog models are UDP tables that Yosys cannot read.
 
 ``dv/gate/cbd_top_gate.sv`` takes the name ``cbd_top`` and the parameters the top-level testbench
-``dv/top/tb_cbd_top.sv`` sets, and instantiates the flat module ``cbd_top_netlist``. It stops at
-time zero unless the parameters are the small build with ``FRAME_LEN_MIN`` 450,000. The testbench
-also probes a few unit ports (ingress lanes, merge output and events, sorter events) for its
-latency probe and coverage. These are gone in the flat netlist, so the shell ties them to zero,
-and the gate run measures neither decision latency nor coverage. Everything else is as in the RTL
-runs: the detector models, the host model on the AXI4 port, the protocol monitors, and
+``dv/top/tb_cbd_top.sv`` sets, and instantiates the flattened top ``cbd_top_netlist``. It stops
+at time zero unless the parameters are the small build with ``FRAME_LEN_MIN`` 450,000. The
+testbench also probes a few unit ports (ingress lanes, merge output and events, sorter events) for
+its latency probe and coverage. The netlist has them only as bit vectors under escaped instance
+names, so the shell ties them to zero, and the gate run measures neither decision latency nor
+coverage. Everything else is as in the RTL runs: the detector models, the host model on the AXI4 port, the protocol monitors, and
 ``dv/model/check.py`` on the words the netlist took.
 
 Verilator is two-state, and every flop starts from a random value (seed 1, as in the RTL runs). So

@@ -110,8 +110,8 @@ module cbd_top
     .o_irq         (o_irq)
   );
 
-  // Unit ports the testbench probes for its latency probe and coverage. The flat netlist has no
-  // unit boundaries left, so we tie them off and no latency is measured.
+  // Unit ports the testbench probes for its latency probe and coverage. The netlist has them only
+  // as bit vectors under escaped instance names, so we tie them off and no latency is measured.
   for (genvar link = 0; link < NUM_LINKS; link++) begin : g_link
     if (1) begin : u_ingress
       lane_event_t o_lane;

@@ -248,10 +248,11 @@ def check_cells(cells, folder, timeout, memory_gb):
 
 
 def flatten(netlist, target, timeout, memory_gb):
-    """Every standard cell becomes the logic of its Liberty function, all in one module.
+    """Every standard cell becomes the logic of its Liberty function, one netlist module at a time.
 
-    The cleanup drops only logic without a load, mostly the second flop Yosys builds for the
-    inverted state of every DFFHQx4. The macros stay instances.
+    Each unit top is flattened by its own Yosys process, because the whole netlist at once took
+    over 7.6 GB. The cleanup drops only logic without a load, mostly the second flop Yosys builds
+    for the inverted state of every DFFHQx4. The macros and, in the top, the units stay instances.
     """
     libraries = cell_libraries()
     inputs = [netlist, MACRO_MODELS, Path(__file__)] + libraries
@@ -268,39 +269,63 @@ def flatten(netlist, target, timeout, memory_gb):
     if not check_cells(set(cells), folder, timeout, memory_gb):
         return False
 
-    script = [f"read_liberty -ignore_miss_func {path}" for path in libraries]
-    script += [
-        f"read_verilog -sv -lib {MACRO_MODELS}",
-        f"read_verilog {netlist}",
-        "hierarchy -check -top cbd_top",
-        "stat -top cbd_top",
-        "flatten -noscopeinfo",
-        "opt_clean -purge",
-        "select -assert-none t:* t:$_* %d t:fakeram7_* %d t:fakeregfile_* %d",
-        "rename cbd_top cbd_top_netlist",
-        "stat",
-        f"write_verilog -noattr {target}.part",
-    ]
-    (folder / "flatten.ys").write_text("\n".join(script) + "\n")
-    log = folder / "flatten.log"
-    command = ["yosys", "-q", "-l", str(log.with_suffix(".yosys.log")), str(folder / "flatten.ys")]
-    code, seconds = run(command, log, timeout, memory_gb)
-    print(f"  Yosys flatten {seconds:.0f} s{peak(log)}, log build/gate/verilator/flatten.log")
-    if code != 0:
-        print("FAIL gate: Yosys flatten " + ("timed out" if code is None else "failed"))
+    # One file per module
+    units = folder / "units"
+    units.mkdir(exist_ok=True)
+    blocks = [block for block in text.split("\nendmodule\n") if "module" in block]
+    names = [re.search(r"^module\s+([^\s(]+)", block, flags=re.M)[1] for block in blocks]
+    if names.count("cbd_top") != 1:
+        print("FAIL gate: the netlist has no single cbd_top module")
         return False
-    Path(f"{target}.part").rename(target)
 
-    # Cell counts before and after
-    text = log.with_suffix(".yosys.log").read_text(errors="replace")
-    flat = text[text.rindex("=== cbd_top_netlist ==="):]
-    gates = re.search(r"^\s+(\d+)\s+cells$", flat, flags=re.M)
-    flops = re.search(r"^\s+(\d+)\s+\$_DFF_P_$", flat, flags=re.M)
-    if not (cells and gates and flops):
-        print("FAIL gate: no cell counts in build/gate/verilator/flatten.yosys.log")
-        return False
-    print(f"  Netlist {len(cells)} standard cells, flat {gates[1]} gates and macros, of which "
-          f"{flops[1]} flops")
+    started = time.monotonic()
+    gates = flops = 0
+    flat_files = []
+    for index, (name, block) in enumerate(zip(names, blocks)):
+        source = units / f"{index}.v"
+        source.write_text(block + "\nendmodule\n")
+        flat = units / f"{index}.flat.v"
+        top = name == "cbd_top"
+        allowed = "t:fakeram7_* %d t:fakeregfile_* %d" + (" t:cbd_* %d" if top else "")
+        script = [f"read_liberty -ignore_miss_func {path}" for path in libraries]
+        script += [
+            f"read_verilog -sv -lib {MACRO_MODELS}",
+            f"read_verilog {source}",
+            f"hierarchy {'' if top else '-check '}-top {name}",
+            "setattr -mod -unset keep_hierarchy",
+            "flatten -noscopeinfo",
+            "opt_clean -purge",
+            f"select -assert-none t:* t:$_* %d {allowed}",
+        ]
+        if top:
+            script.append("rename cbd_top cbd_top_netlist")
+        script += [f"stat {'cbd_top_netlist' if top else name}",
+                   f"write_verilog -noattr -selected {flat}"]
+        (units / f"{index}.ys").write_text("\n".join(script) + "\n")
+        log = units / f"{index}.log"
+        command = ["yosys", "-q", "-l", str(units / f"{index}.yosys.log"), str(units / f"{index}.ys")]
+        code, seconds = run(command, log, timeout, memory_gb)
+        if code != 0:
+            print(f"FAIL gate: Yosys flatten of {name} " +
+                  ("timed out" if code is None else f"failed, log build/gate/verilator/units/{index}.log"))
+            return False
+        report = (units / f"{index}.yosys.log").read_text(errors="replace")
+        count = re.findall(r"^\s+(\d+)\s+cells$", report, flags=re.M)
+        flop_count = re.findall(r"^\s+(\d+)\s+\$_DFF_P_$", report, flags=re.M)
+        if not count:
+            print(f"FAIL gate: no cell count in build/gate/verilator/units/{index}.yosys.log")
+            return False
+        gates += int(count[-1])
+        flops += int(flop_count[-1]) if flop_count else 0
+        flat_files.append(flat)
+        print(f"  Flattened {name.lstrip(chr(92))} in {seconds:.0f} s{peak(log)}, {count[-1]} gates")
+
+    with open(f"{target}.part", "w") as handle:
+        for flat in flat_files:
+            handle.write(flat.read_text())
+    Path(f"{target}.part").rename(target)
+    print(f"  Netlist {len(cells)} standard cells, flat {gates} gates and macros, of which "
+          f"{flops} flops, {time.monotonic() - started:.0f} s")
     return True
 
 
