@@ -110,12 +110,29 @@ module cbd_top
     .o_irq         (o_irq)
   );
 
-  // Unit ports the testbench probes for its latency probe and coverage. The netlist has them only
-  // as bit vectors under escaped instance names, so we tie them off and no latency is measured.
+  // Unit ports the testbench probes for its latency probe, coverage and busy counts. The netlist
+  // has them only as bit vectors under escaped instance names, so we tie them off. No latency is
+  // measured, and the FIFO-full and sorter stall ticks of the frame record are checked against a
+  // testbench count of zero.
+  localparam int FIFO_DEPTH = 64;
+
   for (genvar link = 0; link < NUM_LINKS; link++) begin : g_link
     if (1) begin : u_ingress
       lane_event_t o_lane;
-      assign o_lane = '0;
+      logic        i_start;
+      assign o_lane  = '0;
+      assign i_start = 1'b0;
+
+      if (1) begin : u_fifo_ram
+        logic                          i_wr_en;
+        logic [$clog2(FIFO_DEPTH)-1:0] i_wr_addr;
+        logic                          i_rd_en;
+        logic [$clog2(FIFO_DEPTH)-1:0] i_rd_addr;
+        assign i_wr_en   = 1'b0;
+        assign i_wr_addr = '0;
+        assign i_rd_en   = 1'b0;
+        assign i_rd_addr = '0;
+      end
     end
   end
 

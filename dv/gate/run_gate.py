@@ -362,7 +362,12 @@ def rtl_run(name, text, folder, timeout):
     return True
 
 
-def singles_run(name, netlist, timeout, memory_gb, jobs, rtl):
+def available_gb():
+    found = re.search(r"^MemAvailable:\s+(\d+) kB", Path("/proc/meminfo").read_text(), flags=re.M)
+    return int(found[1]) / (1 << 20) if found else 0.0
+
+
+def singles_run(name, netlist, timeout, memory_gb, jobs, rtl, min_free_gb=0):
     text = stimulus_text(name)
     header = dict(line.split()[:2] for line in text.splitlines()
                   if line.startswith(("build ", "frame_len_min ")))
@@ -391,6 +396,13 @@ def singles_run(name, netlist, timeout, memory_gb, jobs, rtl):
     if binary.exists() and binary.stat().st_mtime >= newest:
         print("  Verilator build is up to date")
     else:
+        # The build takes about 5 KB per gate, so on a shared machine we refuse to start it
+        # rather than push another job into the out-of-memory killer.
+        available = available_gb()
+        if available < min_free_gb:
+            print(f"FAIL gate {name}: {available:.1f} GB available, the Verilator build needs "
+                  f"{min_free_gb} GB (--min-free-gb)")
+            return False
         # We compile the model at -O0, because gcc at -Os took minutes per file of the flat
         # netlist and the run is short.
         sizes = [f"-G{key}={value}" for key, value in SMALL_SIZES.items()]
@@ -454,6 +466,8 @@ def main():
     parser.add_argument("--timeout", type=int, default=7200, help="seconds per step")
     parser.add_argument("--memory-gb", type=int, default=10, help="per process, 0 for none")
     parser.add_argument("--jobs", type=int, default=4, help="compile jobs of the Verilator build")
+    parser.add_argument("--min-free-gb", type=int, default=8,
+                        help="memory that must be available before the Verilator build starts")
     parser.add_argument("--rtl", action="store_true",
                         help="run the singles scenario on the RTL instead of the netlist")
     args = parser.parse_args()
@@ -479,7 +493,7 @@ def main():
         passed &= reset_check(args.reset_scenario, netlist, args.timeout, args.memory_gb)
     if args.only in (None, "singles"):
         passed &= singles_run(args.singles_scenario, netlist, args.timeout, args.memory_gb,
-                              args.jobs, rtl=False)
+                              args.jobs, rtl=False, min_free_gb=args.min_free_gb)
     return 0 if passed else 1
 
 
