@@ -489,8 +489,9 @@ take the logic of the standard cells from the ASAP7 RVT files of the platform an
 ``dv/common/asap7_macro_models.sv``, without delays, so ``FLOW_HOME`` must be set.
 ``dv/gate/run_gate.py`` runs them, and ``make gate GATE_ARGS="--only reset"`` or
 ``GATE_ARGS="--only singles"`` runs one. Each step stops after two hours and each process is
-capped at 10 GB of address space (``--timeout``, ``--memory-gb``). A missing netlist, tool, cell
-library or testbench output fails the run.
+capped at 10 GB of address space (``--timeout``, ``--memory-gb``). The Verilator build does not
+start unless 8 GB are available on the machine (``--min-free-gb``), and this counts as a failure.
+A missing netlist, tool, cell library or testbench output fails the run too.
 
 Reset from X
 ~~~~~~~~~~~~
@@ -542,7 +543,7 @@ files of the platform at the typical corner (the AO, OA, INVBUF, SIMPLE and SEQ 
 turns every cell into the logic of its ``function`` and ``ff`` attributes. Each module of the
 netlist (every unit top and ``cbd_top``) is flattened in a Yosys process of its own, followed by
 ``opt_clean -purge``, so a unit becomes one module of gates and the top keeps the units as
-instances. The whole netlist in one process grew past 7.6 GB. The modules are written together
+instances. The whole netlist in one process grew past 7.6 GB before it was stopped. The modules are written together
 to ``build/gate/verilator/cbd_top_netlist.v``. Nothing is synthesized again and no logic is
 simplified. ``opt_clean`` removes only gates without a load and merges wires that are joined, so it
 cannot change the value of any port. What it removes is mostly the second flop that Yosys builds
@@ -559,11 +560,15 @@ the Liberty file alone, because their Verilog models are UDP tables that Yosys c
 ``dv/gate/cbd_top_gate.sv`` takes the name ``cbd_top`` and the parameters the top-level testbench
 ``dv/top/tb_cbd_top.sv`` sets, and instantiates the flattened top ``cbd_top_netlist``. It stops
 at time zero unless the parameters are the small build with ``FRAME_LEN_MIN`` 450,000. The
-testbench also probes a few unit ports (ingress lanes, merge output and events, sorter events) for
-its latency probe and coverage. The netlist has them only as bit vectors under escaped instance
-names, so the shell ties them to zero, and the gate run measures neither decision latency nor
-coverage. Everything else is as in the RTL runs: the detector models, the host model on the AXI4 port, the protocol monitors, and
-``dv/model/check.py`` on the words the netlist took.
+testbench also probes a few unit ports (ingress lanes, start and FIFO RAM ports, merge output and
+events, sorter events) for its latency probe, coverage and busy counts. The netlist has them only
+as bit vectors under escaped instance names, so the shell ties them to zero. The exception is
+the merge to sorter handshake (``o_out_valid``, ``i_out_ready``), which the shell takes from the
+merge instance of the netlist, so the sorter stall ticks of the frame record are checked as in
+the RTL runs. The gate run measures neither decision latency nor coverage, and the FIFO-full
+ticks of the frame record must be zero to pass (they are zero in ``gate_singles`` on the RTL). Everything else is as in the RTL runs: the
+detector models, the host model on the AXI4 port, the protocol monitors, and ``dv/model/check.py``
+on the words the netlist took.
 
 Verilator is two-state, and every flop starts from a random value (seed 1, as in the RTL runs). So
 this run checks that reset brings the netlist from a random state to a working one, and the Icarus
@@ -580,7 +585,8 @@ tests, which is how we know the scenario itself is right.
 Results
 ~~~~~~~
 
-The netlist is the hierarchical one of the Results section above (516,570 cells and 12 macros).
+The netlist is a new ``make synth`` run of ``top_small`` on the current RTL, with the unit tops
+kept as in ``syn/config.mk``. It has 525,845 standard cells and 12 macros.
 
 .. list-table::
    :header-rows: 1
@@ -590,22 +596,37 @@ The netlist is the hierarchical one of the Results section above (516,570 cells 
      - Result
    * - ``regs_strobe`` from X in Icarus
      - Passes. Every output of the table above known in every cycle from the first edge out of
-       reset, 11 register accesses with every response and read value compared with the model,
-       3,012 cycles. Icarus build 102 s, simulation 945 s (3.2 cycles per second)
-   * - ``gate_singles`` on the RTL (``--rtl``)
-     - Passes. 24,040 cycles, 386 singles among 918 words taken, 21 list-mode records and one
-       frame of 160 records, 3 register reads, all compared with the model. RTL build 136 s,
-       simulation 0.9 s
+       reset, 11 register accesses with every response and 10 read values compared with the
+       model, 3,012 cycles. Icarus build 204 s at a peak of 5.2 GB, simulation 1,232 s
+       (2.4 cycles per second) at 1.9 GB
+   * - Cell check
+     - Passes. The Liberty functions of the 59 combinational cell types in the netlist equal their
+       Verilog models. The only flop type is ``DFFHQx4``
+   * - Flattening
+     - Passes. 1,264,820 gates, of which 80,593 are flops, in 581 s. The largest process
+       (sorter, 300,790 gates) peaked at 1.5 GB
    * - ``gate_singles`` on the netlist in Verilator
-     - Not run. The Verilator build was stopped after 1,532 s, still in its front end at 5.2 GB
-       with no C++ written yet
+     - Not run. The build stopped after 159 s at 4.9 GB on five link errors in the testbench
+       probes (below). The shared machine had 1.7 GB left by then, so it was not started again
+   * - ``gate_singles`` on the RTL (``--rtl``)
+     - Passes. 24,040 cycles, 386 singles, 21 list-mode records and one frame, 3 register reads,
+       all compared with the model. The frame has 0 FIFO-full and 5 sorter stall ticks, both
+       equal to the testbench count. RTL build 241 s, simulation 1.6 s
+
+No gate-level traffic has run yet. The link errors came from probes that the testbench had
+gained for its busy counts since the shell was written (the start input and FIFO RAM ports of
+each ingress, and the merge to sorter handshake). The shell now provides them, and the testbench with the
+shell and a stub of the netlist top passes Verilator's lint, but the full build has not been run
+again. The sorter in the table below took 5 KB per gate in Verilator, so the whole flat netlist
+needs at least 6.4 GB in Verilator alone. The singles run must therefore wait for a slot with at
+least 8 GB free (``make gate GATE_ARGS="--only singles --jobs 2"``), which the runner checks.
 
 Verilator build time
 ~~~~~~~~~~~~~~~~~~~~
 
 The first singles run gave Verilator the netlist with the Verilog cell models, and it was stopped
-after 1,532 s, still in its front end at 5.2 GB. Verilator's time follows the number of signals and statements
-it holds after inlining, and it is spread over many passes, so neither the UDPs, the specify blocks
+after 1,532 s, still in its front end at 5.2 GB. Verilator's time follows the number of signals and
+statements it holds after inlining, and it is spread over many passes, so neither the UDPs, the specify blocks
 (which it skips) nor the kept unit hierarchy is the cause on its own. We measured this on the
 netlist of the control unit (28,007 cells, 4,620 flops) and on the sorter of the large build,
 with only Verilator's own step timed:
@@ -659,5 +680,7 @@ Not run
 - The large build as a whole to a netlist. It is covered unit by unit only, so paths between units
   of the large build are timed only in the small build.
 - Layout of merge, acct, frame_stats and sorter at the large size, and of either build whole.
+- Gate-level traffic of any kind, because the Verilator build of the flat netlist did not fit in
+  the memory left on the shared machine (see Gate-level simulation, Results).
 - Gate-level simulation of a reset in the middle of a run, of DMA back-pressure or errors, of more
   than one frame, and of the large build.

@@ -112,8 +112,8 @@ module cbd_top
 
   // Unit ports the testbench probes for its latency probe, coverage and busy counts. The netlist
   // has them only as bit vectors under escaped instance names, so we tie them off. No latency is
-  // measured, and the FIFO-full and sorter stall ticks of the frame record are checked against a
-  // testbench count of zero.
+  // measured, and the FIFO-full ticks of the frame record are checked against a testbench count
+  // of zero.
   localparam int FIFO_DEPTH = 64;
 
   for (genvar link = 0; link < NUM_LINKS; link++) begin : g_link
@@ -136,14 +136,16 @@ module cbd_top
     end
   end
 
+  // The merge to sorter handshake is taken from the netlist, because the testbench counts sorter
+  // stall ticks from it and the frame record carries them.
   if (1) begin : u_merge
     stream_event_t o_event;
     logic          o_out_valid;
     logic          i_out_ready;
     stream_item_t  o_out;
     assign o_event     = '0;
-    assign o_out_valid = 1'b0;
-    assign i_out_ready = 1'b0;
+    assign o_out_valid = u_netlist.u_merge.o_out_valid;
+    assign i_out_ready = u_netlist.u_merge.i_out_ready;
     assign o_out       = '0;
   end
 

@@ -242,8 +242,9 @@ def check_cells(cells, folder, timeout, memory_gb):
         print("FAIL gate: a Liberty function differs from its Verilog model, or the proof did not "
               "run, log build/gate/verilator/cells.log")
         return False
+    flop_types = len(cells) - len(used)
     print(f"  Liberty functions of {len(used)} combinational cell types equal their Verilog "
-          f"models, {len(cells) - len(used)} flop types, {seconds:.0f} s")
+          f"models, {flop_types} flop type{'' if flop_types == 1 else 's'}, {seconds:.0f} s")
     return True
 
 
