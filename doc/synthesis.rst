@@ -478,11 +478,13 @@ Gate-level simulation
 
 ``make gate`` runs two checks, one after the other, on the netlist of the small build that
 ``make synth`` leaves in ``build/synth/top_small/results/asap7/top_small/base/1_2_yosys.v``. Both
-simulate the ASAP7 RVT cell models of the platform and the macro models of
+take the logic of the standard cells from the ASAP7 RVT files of the platform and the macros from
 ``dv/common/asap7_macro_models.sv``, without delays, so ``FLOW_HOME`` must be set.
 ``dv/gate/run_gate.py`` runs them, and ``make gate GATE_ARGS="--only reset"`` or
 ``GATE_ARGS="--only singles"`` runs one. Each step stops after two hours and each process is
-capped at 10 GB (``--timeout``, ``--memory-gb``).
+capped at 10 GB of address space (``--timeout``, ``--memory-gb``). The Verilator build does not
+start unless 8 GB are available on the machine (``--min-free-gb``), and this counts as a failure.
+A missing netlist, tool, cell library or testbench output fails the run too.
 
 Reset from X
 ~~~~~~~~~~~~
@@ -529,17 +531,37 @@ model the netlist's ``FRAME_LEN_MIN`` of 450,000 ticks in place of the 20,000 of
 Singles in Verilator
 ~~~~~~~~~~~~~~~~~~~~
 
-Verilator 5.052 reads the UDP tables of the cell models and ignores their specify blocks, and a flop
-and an AO22 cell alone gave the outputs we expected. So the netlist can go under the top-level
-testbench ``dv/top/tb_cbd_top.sv`` as it is. The runner copies the netlist to
-``build/gate/verilator/`` with its top renamed to ``cbd_top_netlist``, and
-``dv/gate/cbd_top_gate.sv`` takes the name ``cbd_top`` and the parameters the testbench sets. It
-stops at time zero unless they are the small build with ``FRAME_LEN_MIN`` 450,000. The testbench
-also probes a few unit ports (ingress lanes, merge output and events, sorter events) for its latency
-probe and coverage. The netlist has them only as bit vectors under escaped instance names, so the
-shell ties them to zero, and the gate run measures neither decision latency nor coverage. Everything
-else is as in the RTL runs: the detector models, the host model on the AXI4 port, the protocol
-monitors, and ``dv/model/check.py`` on the words the netlist took.
+Verilator gets the netlist as plain gates and flops. The runner has Yosys read the RVT Liberty
+files of the platform at the typical corner (the AO, OA, INVBUF, SIMPLE and SEQ groups), which
+turns every cell into the logic of its ``function`` and ``ff`` attributes. Each module of the
+netlist (every unit top and ``cbd_top``) is flattened in a Yosys process of its own, followed by
+``opt_clean -purge``, so a unit becomes one module of gates and the top keeps the units as
+instances. The whole netlist in one process grew past 7.6 GB before it was stopped. The modules are written together
+to ``build/gate/verilator/cbd_top_netlist.v``. Nothing is synthesized again and no logic is
+simplified. ``opt_clean`` removes only gates without a load and merges wires that are joined, so it
+cannot change the value of any port. What it removes is mostly the second flop that Yosys builds
+for the inverted state (``IQN``) of every ``DFFHQx4``, whose cell has no pin for it. The macros stay
+instances of their models. Any cell left unmapped fails the run, and this is what a clock-gating
+cell would do, because the ``ICG`` cells of the library have no function for Yosys to read.
+
+Before it flattens, the runner proves with a SAT miter in Yosys that the Liberty function of every
+combinational cell type in the netlist equals the Verilog model of that cell, which is what the
+Icarus run simulates. Yosys cannot parse the specify blocks of the models, so it reads copies
+without them in ``build/gate/verilator/models/``. The flops are taken from the ``ff`` groups of
+the Liberty file alone, because their Verilog models are UDP tables that Yosys cannot read.
+
+``dv/gate/cbd_top_gate.sv`` takes the name ``cbd_top`` and the parameters the top-level testbench
+``dv/top/tb_cbd_top.sv`` sets, and instantiates the flattened top ``cbd_top_netlist``. It stops
+at time zero unless the parameters are the small build with ``FRAME_LEN_MIN`` 450,000. The
+testbench also probes a few unit ports (ingress lanes, start and FIFO RAM ports, merge output and
+events, sorter events) for its latency probe, coverage and busy counts. The netlist has them only
+as bit vectors under escaped instance names, so the shell ties them to zero. The exception is
+the merge to sorter handshake (``o_out_valid``, ``i_out_ready``), which the shell takes from the
+merge instance of the netlist, so the sorter stall ticks of the frame record are checked as in
+the RTL runs. The gate run measures neither decision latency nor coverage, and the FIFO-full
+ticks of the frame record must be zero to pass (they are zero in ``gate_singles`` on the RTL). Everything else is as in the RTL runs: the
+detector models, the host model on the AXI4 port, the protocol monitors, and ``dv/model/check.py``
+on the words the netlist took.
 
 Verilator is two-state, and every flop starts from a random value (seed 1, as in the RTL runs). So
 this run checks that reset brings the netlist from a random state to a working one, and the Icarus
@@ -556,7 +578,8 @@ tests, which is how we know the scenario itself is right.
 Results
 ~~~~~~~
 
-The netlist is the hierarchical one of the Results section above (516,570 cells and 12 macros).
+The netlist is a new ``make synth`` run of ``top_small`` on the current RTL, with the unit tops
+kept as in ``syn/config.mk``. It has 525,845 standard cells and 12 macros.
 
 .. list-table::
    :header-rows: 1
@@ -566,26 +589,81 @@ The netlist is the hierarchical one of the Results section above (516,570 cells 
      - Result
    * - ``regs_strobe`` from X in Icarus
      - Passes. Every output of the table above known in every cycle from the first edge out of
-       reset, 11 register accesses with every response and read value compared with the model,
-       3,012 cycles. Icarus build 102 s, simulation 945 s (3.2 cycles per second)
-   * - ``gate_singles`` on the RTL (``--rtl``)
-     - Passes. 24,040 cycles, 386 singles among 918 words taken, 21 list-mode records and one
-       frame of 160 records, 3 register reads, all compared with the model. RTL build 136 s,
-       simulation 0.9 s
+       reset, 11 register accesses with every response and 10 read values compared with the
+       model, 3,012 cycles. Icarus build 204 s at a peak of 5.2 GB, simulation 1,232 s
+       (2.4 cycles per second) at 1.9 GB
+   * - Cell check
+     - Passes. The Liberty functions of the 59 combinational cell types in the netlist equal their
+       Verilog models. The only flop type is ``DFFHQx4``
+   * - Flattening
+     - Passes. 1,264,820 gates, of which 80,593 are flops, in 581 s. The largest process
+       (sorter, 300,790 gates) peaked at 1.5 GB
    * - ``gate_singles`` on the netlist in Verilator
-     - Not run. The Verilator build was stopped after 1,532 s, still in its front end at 5.2 GB
-       with no C++ written yet
+     - Not run. The build stopped after 159 s at 4.9 GB on five link errors in the testbench
+       probes (below). The shared machine had 1.7 GB left by then, so it was not started again
+   * - ``gate_singles`` on the RTL (``--rtl``)
+     - Passes. 24,040 cycles, 386 singles, 21 list-mode records and one frame, 3 register reads,
+       all compared with the model. The frame has 0 FIFO-full and 5 sorter stall ticks, both
+       equal to the testbench count. RTL build 241 s, simulation 1.6 s
 
-The time goes into the front end of Verilator, and it grows a little faster than the cell count. On
-the loaded machine one module of 4,000 AND2 cells took 10 s to verilate and one of 8,000 took
-24.5 s. Flops cost more, since 4,000 of them took 37 s with the UDP models and 13 s with the
-behavioural ``dff.v`` of the platform. At these rates the 516,570 cells of the small build need well
-over an hour before the C++ compile starts. Hierarchical verilation (``--hierarchical`` with one
-``hier_block`` per netlist module) does not help on this machine, because every block verilates with
-the whole design loaded at about 3 GB. Four at a time left 4 GB free, so we stopped it after three
-minutes. Icarus cannot stand in for it in the same day, because at 3.2 cycles per second the 24,040
-cycles of ``gate_singles`` would take more than two hours, and the Icarus testbench has no link
-drivers and no host memory.
+No gate-level traffic has run yet. The link errors came from probes that the testbench had
+gained for its busy counts since the shell was written (the start input and FIFO RAM ports of
+each ingress, and the merge to sorter handshake). The shell now provides them, and the testbench with the
+shell and a stub of the netlist top passes Verilator's lint, but the full build has not been run
+again. The sorter in the table below took 5 KB per gate in Verilator, so the whole flat netlist
+needs at least 6.4 GB in Verilator alone. The singles run must therefore wait for a slot with at
+least 8 GB free (``make gate GATE_ARGS="--only singles --jobs 2"``), which the runner checks.
+
+Verilator build time
+~~~~~~~~~~~~~~~~~~~~
+
+The first singles run gave Verilator the netlist with the Verilog cell models, and it was stopped
+after 1,532 s, still in its front end at 5.2 GB. Verilator's time follows the number of signals and
+statements it holds after inlining, and it is spread over many passes, so neither the UDPs, the specify blocks
+(which it skips) nor the kept unit hierarchy is the cause on its own. We measured this on the
+netlist of the control unit (28,007 cells, 4,620 flops) and on the sorter of the large build,
+with only Verilator's own step timed:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 18 18 18
+
+   * - Input
+     - Size
+     - Verilator
+     - Peak memory
+   * - Control, Verilog cell models
+     - 28,007 cells
+     - 59 s
+     - 0.72 GB
+   * - Control, flat, no cleanup
+     - 111,991 gates
+     - 61 s
+     - 0.96 GB
+   * - Same, ``-fno-dfg``
+     - 111,991 gates
+     - 58 s
+     - 0.82 GB
+   * - Same, ``-O0``
+     - 111,991 gates
+     - 99 s
+     - 1.41 GB
+   * - Control, flat, cleaned up
+     - 74,744 gates
+     - 36 s
+     - 0.39 GB
+   * - Sorter (large build), flat, cleaned up
+     - 381,388 gates
+     - 200 s
+     - 1.92 GB
+
+No pass took more than 4.1 s of the 59 s of the first row (inlining, scheduling, DFG and emit
+each about that). Flattening alone gained nothing, because the unused half of every flop and the
+wire names of every former cell stay. The cleanup cut the control unit to 36 s, and the sorter
+shows that the time then grows in proportion to the gates. The C++ compile cost more than
+Verilator. At the default ``-Os``, gcc built 37 of the sorter's 61 files in 10 minutes with four
+jobs, and at ``-O0`` it built the other 24 in 110 s. The machine had a load of about 30 on its
+8 cores during these runs.
 
 Not run
 -------
@@ -595,5 +673,7 @@ Not run
 - The large build as a whole to a netlist. It is covered unit by unit only, so paths between units
   of the large build are timed only in the small build.
 - Layout of merge, acct, frame_stats and sorter at the large size, and of either build whole.
+- Gate-level traffic of any kind, because the Verilator build of the flat netlist did not fit in
+  the memory left on the shared machine (see Gate-level simulation, Results).
 - Gate-level simulation of a reset in the middle of a run, of DMA back-pressure or errors, of more
   than one frame, and of the large build.

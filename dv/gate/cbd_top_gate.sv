@@ -110,23 +110,42 @@ module cbd_top
     .o_irq         (o_irq)
   );
 
-  // Unit ports the testbench probes for its latency probe and coverage. The netlist has them only
-  // as bit vectors under escaped instance names, so we tie them off and no latency is measured.
+  // Unit ports the testbench probes for its latency probe, coverage and busy counts. The netlist
+  // has them only as bit vectors under escaped instance names, so we tie them off. No latency is
+  // measured, and the FIFO-full ticks of the frame record are checked against a testbench count
+  // of zero.
+  localparam int FIFO_DEPTH = 64;
+
   for (genvar link = 0; link < NUM_LINKS; link++) begin : g_link
     if (1) begin : u_ingress
       lane_event_t o_lane;
-      assign o_lane = '0;
+      logic        i_start;
+      assign o_lane  = '0;
+      assign i_start = 1'b0;
+
+      if (1) begin : u_fifo_ram
+        logic                          i_wr_en;
+        logic [$clog2(FIFO_DEPTH)-1:0] i_wr_addr;
+        logic                          i_rd_en;
+        logic [$clog2(FIFO_DEPTH)-1:0] i_rd_addr;
+        assign i_wr_en   = 1'b0;
+        assign i_wr_addr = '0;
+        assign i_rd_en   = 1'b0;
+        assign i_rd_addr = '0;
+      end
     end
   end
 
+  // The merge to sorter handshake is taken from the netlist, because the testbench counts sorter
+  // stall ticks from it and the frame record carries them.
   if (1) begin : u_merge
     stream_event_t o_event;
     logic          o_out_valid;
     logic          i_out_ready;
     stream_item_t  o_out;
     assign o_event     = '0;
-    assign o_out_valid = 1'b0;
-    assign i_out_ready = 1'b0;
+    assign o_out_valid = u_netlist.u_merge.o_out_valid;
+    assign i_out_ready = u_netlist.u_merge.i_out_ready;
     assign o_out       = '0;
   end
 

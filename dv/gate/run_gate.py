@@ -5,6 +5,7 @@ import argparse
 import os
 import re
 import resource
+import shutil
 import subprocess
 import sys
 import time
@@ -26,6 +27,7 @@ TOP_LIST = ROOT / "dv/top/tb_cbd_top_small.f"
 RTL_LIST = ROOT / "rtl/cbd_common.f"
 SMALL_SIZES = dict(NUM_LINKS=8, WINDOW_DEPTH=16, DELAY_DEPTH=64)
 SEED = 1
+CELL_GROUPS = ("AO", "OA", "INVBUF", "SIMPLE", "SEQ")
 
 
 def frame_len_min():
@@ -37,18 +39,39 @@ def frame_len_min():
     return int(found.group(1).replace("_", ""))
 
 
-def cell_models():
+def platform():
     flow = os.environ.get("FLOW_HOME")
     if not flow:
         raise SystemExit("FAIL gate FLOW_HOME is not set")
-    folder = Path(flow) / "platforms/asap7/verilog/stdcell"
+    return Path(flow) / "platforms/asap7"
+
+
+def cell_models():
+    folder = platform() / "verilog/stdcell"
     models = sorted(folder.glob("*RVT*.v")) + [folder / "empty.v"]
     if len(models) < 2 or not all(path.exists() for path in models):
         raise SystemExit(f"FAIL gate no ASAP7 cell models in {folder}")
     return models
 
 
+def cell_libraries():
+    """The RVT Liberty files of the typical corner, one per cell group."""
+    folder = platform() / "lib/NLDM"
+    libraries = []
+    for group in CELL_GROUPS:
+        found = sorted(folder.glob(f"asap7sc7p5t_{group}_RVT_TT_nldm_*.lib*"))
+        if len(found) != 1:
+            raise SystemExit(f"FAIL gate expected one {group} RVT TT library in {folder}, "
+                             f"found {len(found)}")
+        libraries.append(found[0])
+    return libraries
+
+
+PEAK_GB = {}
+
+
 def run(command, log, timeout, memory_gb):
+    """Run one step, keep its peak resident memory (children included) in PEAK_GB[log]."""
     def limit():
         if memory_gb:
             size = memory_gb << 30
@@ -56,12 +79,24 @@ def run(command, log, timeout, memory_gb):
 
     started = time.monotonic()
     with open(log, "w") as handle:
-        try:
-            result = subprocess.run(command, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT,
-                                    timeout=timeout, preexec_fn=limit)
-        except subprocess.TimeoutExpired:
-            return None, time.monotonic() - started
-    return result.returncode, time.monotonic() - started
+        process = subprocess.Popen(command, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT,
+                                   preexec_fn=limit, start_new_session=True)
+        while True:
+            pid, status, usage = os.wait4(process.pid, os.WNOHANG)
+            if pid:
+                break
+            if time.monotonic() - started > timeout:
+                os.killpg(process.pid, 9)
+                os.wait4(process.pid, 0)
+                return None, time.monotonic() - started
+            time.sleep(0.5)
+    PEAK_GB[log] = usage.ru_maxrss / (1 << 20)
+    code = os.waitstatus_to_exitcode(status)
+    return code, time.monotonic() - started
+
+
+def peak(log):
+    return f", peak {PEAK_GB[log]:.1f} GB" if log in PEAK_GB else ""
 
 
 def stimulus_text(name):
@@ -113,7 +148,8 @@ def reset_check(name, netlist, timeout, memory_gb):
     command = ["iverilog", "-g2012", "-s", "tb_cbd_gate", "-o", str(binary), str(RESET_BENCH),
                str(netlist), str(MACRO_MODELS)] + [str(path) for path in cell_models()]
     code, seconds = run(command, folder / "build.log", timeout, memory_gb)
-    print(f"  Icarus build {seconds:.0f} s, log build/gate/icarus/build.log")
+    print(f"  Icarus build {seconds:.0f} s{peak(folder / 'build.log')}, "
+          "log build/gate/icarus/build.log")
     if code != 0:
         print(f"FAIL gate {name}: Icarus build " + ("timed out" if code is None else "failed"))
         return False
@@ -124,7 +160,8 @@ def reset_check(name, netlist, timeout, memory_gb):
     lines = log.read_text(errors="replace").splitlines()
     cycles = cycles_of(lines)
     speed = f", {cycles / seconds:.1f} cycles/s" if cycles and seconds else ""
-    print(f"  Icarus simulation {seconds:.0f} s{speed}, log build/gate/icarus/{name}.log")
+    print(f"  Icarus simulation {seconds:.0f} s{speed}{peak(log)}, "
+          f"log build/gate/icarus/{name}.log")
     for line in lines:
         if line.startswith(("tb:", "ERROR", "FAIL")):
             print(f"  {line}")
@@ -156,14 +193,141 @@ def packages():
             if re.search(r"^package\s", path.read_text(), flags=re.M)]
 
 
-def rename_top(netlist, target):
-    """The shell takes the name cbd_top, so the netlist's own top is renamed in a copy."""
+def check_cells(cells, folder, timeout, memory_gb):
+    """Prove that the Liberty function of every combinational cell used equals its Verilog model.
+
+    Yosys cannot parse the specify blocks of the models, so we read copies without them and skip
+    the flop UDPs through their include guards. Flops come from the ff groups alone.
+    """
+    models = {path: path.read_text() for path in cell_models()}
+    sequential = set()
+    combinational = {}
+    for path, text in models.items():
+        for cell in re.findall(r"^module\s+(\w+)", text, flags=re.M):
+            if "_SEQ_" in path.name:
+                sequential.add(cell)
+            else:
+                combinational[cell] = path
+    unknown = sorted(cells - sequential - set(combinational))
+    if unknown:
+        print(f"FAIL gate: no Verilog model for {', '.join(unknown)}")
+        return False
+
+    copies = folder / "models"
+    copies.mkdir(exist_ok=True)
+    guards = set()
+    for path in set(combinational.values()):
+        text = models[path]
+        guards.update(re.findall(r"^`define\s+(_udp_def_\w+)", text, flags=re.M))
+        text = re.sub(r"^\s*specify\b.*?^\s*endspecify\b", "", text, flags=re.S | re.M)
+        (copies / path.name).write_text(text)
+    defines = " ".join(f"-D{guard}" for guard in sorted(guards))
+
+    used = sorted(cells - sequential)
+    script = [f"read_liberty -ignore_miss_func {path}" for path in cell_libraries()]
+    script += ["design -stash liberty"]
+    script += [f"read_verilog {defines} {copies / path.name}"
+               for path in sorted(set(combinational.values()))]
+    script += ["design -stash model"]
+    for cell in used:
+        script += [f"design -copy-from liberty -as liberty_{cell} {cell}",
+                   f"design -copy-from model -as model_{cell} {cell}",
+                   f"miter -equiv -flatten -make_assert liberty_{cell} model_{cell} miter",
+                   "sat -verify -prove-asserts miter",
+                   "design -reset"]
+    (folder / "cells.ys").write_text("\n".join(script) + "\n")
+    log = folder / "cells.log"
+    code, seconds = run(["yosys", "-q", str(folder / "cells.ys")], log, timeout, memory_gb)
+    if code != 0:
+        print("FAIL gate: a Liberty function differs from its Verilog model, or the proof did not "
+              "run, log build/gate/verilator/cells.log")
+        return False
+    flop_types = len(cells) - len(used)
+    print(f"  Liberty functions of {len(used)} combinational cell types equal their Verilog "
+          f"models, {flop_types} flop type{'' if flop_types == 1 else 's'}, {seconds:.0f} s")
+    return True
+
+
+def flatten(netlist, target, timeout, memory_gb):
+    """Every standard cell becomes the logic of its Liberty function, one netlist module at a time.
+
+    Each unit top is flattened by its own Yosys process, because the whole netlist at once took
+    over 7.6 GB. The cleanup drops only logic without a load, mostly the second flop Yosys builds
+    for the inverted state of every DFFHQx4. The macros and, in the top, the units stay instances.
+    """
+    libraries = cell_libraries()
+    inputs = [netlist, MACRO_MODELS, Path(__file__)] + libraries
+    newest = max(path.stat().st_mtime for path in inputs)
+    if target.exists() and target.stat().st_mtime >= newest:
+        print("  Flat netlist is up to date")
+        return True
+
+    folder = target.parent
+    target.unlink(missing_ok=True)
+    os.environ["TMPDIR"] = str(folder)
     text = netlist.read_text()
-    text, count = re.subn(r"^module cbd_top\s*\(", "module cbd_top_netlist(", text, flags=re.M)
-    if count != 1:
-        raise SystemExit(f"FAIL gate found {count} cbd_top modules in {netlist}")
-    if not target.exists() or target.read_text() != text:
-        target.write_text(text)
+    cells = re.findall(r"^\s+(\w+_ASAP7_75t_R)\s", text, flags=re.M)
+    if not check_cells(set(cells), folder, timeout, memory_gb):
+        return False
+
+    # One file per module
+    units = folder / "units"
+    units.mkdir(exist_ok=True)
+    blocks = [block for block in text.split("\nendmodule\n") if "module" in block]
+    names = [re.search(r"^module\s+([^\s(]+)", block, flags=re.M)[1] for block in blocks]
+    if names.count("cbd_top") != 1:
+        print("FAIL gate: the netlist has no single cbd_top module")
+        return False
+
+    started = time.monotonic()
+    gates = flops = 0
+    flat_files = []
+    for index, (name, block) in enumerate(zip(names, blocks)):
+        source = units / f"{index}.v"
+        source.write_text(block + "\nendmodule\n")
+        flat = units / f"{index}.flat.v"
+        top = name == "cbd_top"
+        allowed = "t:fakeram7_* %d t:fakeregfile_* %d" + (" t:cbd_* %d" if top else "")
+        script = [f"read_liberty -ignore_miss_func {path}" for path in libraries]
+        script += [
+            f"read_verilog -sv -lib {MACRO_MODELS}",
+            f"read_verilog {source}",
+            f"hierarchy {'' if top else '-check '}-top {name}",
+            "setattr -mod -unset keep_hierarchy",
+            "flatten -noscopeinfo",
+            "opt_clean -purge",
+            f"select -assert-none t:* t:$_* %d {allowed}",
+        ]
+        if top:
+            script.append("rename cbd_top cbd_top_netlist")
+        script += [f"stat {'cbd_top_netlist' if top else name}",
+                   f"write_verilog -noattr -selected {flat}"]
+        (units / f"{index}.ys").write_text("\n".join(script) + "\n")
+        log = units / f"{index}.log"
+        command = ["yosys", "-q", "-l", str(units / f"{index}.yosys.log"), str(units / f"{index}.ys")]
+        code, seconds = run(command, log, timeout, memory_gb)
+        if code != 0:
+            print(f"FAIL gate: Yosys flatten of {name} " +
+                  ("timed out" if code is None else f"failed, log build/gate/verilator/units/{index}.log"))
+            return False
+        report = (units / f"{index}.yosys.log").read_text(errors="replace")
+        count = re.findall(r"^\s+(\d+)\s+cells$", report, flags=re.M)
+        flop_count = re.findall(r"^\s+(\d+)\s+\$_DFF_P_$", report, flags=re.M)
+        if not count:
+            print(f"FAIL gate: no cell count in build/gate/verilator/units/{index}.yosys.log")
+            return False
+        gates += int(count[-1])
+        flops += int(flop_count[-1]) if flop_count else 0
+        flat_files.append(flat)
+        print(f"  Flattened {name.lstrip(chr(92))} in {seconds:.0f} s{peak(log)}, {count[-1]} gates")
+
+    with open(f"{target}.part", "w") as handle:
+        for flat in flat_files:
+            handle.write(flat.read_text())
+    Path(f"{target}.part").rename(target)
+    print(f"  Netlist {len(cells)} standard cells, flat {gates} gates and macros, of which "
+          f"{flops} flops, {time.monotonic() - started:.0f} s")
+    return True
 
 
 def rtl_run(name, text, folder, timeout):
@@ -199,7 +363,12 @@ def rtl_run(name, text, folder, timeout):
     return True
 
 
-def singles_run(name, netlist, timeout, memory_gb, jobs, rtl):
+def available_gb():
+    found = re.search(r"^MemAvailable:\s+(\d+) kB", Path("/proc/meminfo").read_text(), flags=re.M)
+    return int(found[1]) / (1 << 20) if found else 0.0
+
+
+def singles_run(name, netlist, timeout, memory_gb, jobs, rtl, min_free_gb=0):
     text = stimulus_text(name)
     header = dict(line.split()[:2] for line in text.splitlines()
                   if line.startswith(("build ", "frame_len_min ")))
@@ -218,24 +387,38 @@ def singles_run(name, netlist, timeout, memory_gb, jobs, rtl):
     if rtl:
         return rtl_run(name, text, folder, timeout)
 
-    # Build, unless the binary is newer than every input
-    copy = folder / "cbd_top_netlist.v"
-    rename_top(netlist, copy)
-    sources = (packages() + listed_files(TOP_LIST) + [SHELL, copy, MACRO_MODELS] +
-               cell_models())
+    # Flatten, then build unless the binary is newer than every input
+    flat = folder / "cbd_top_netlist.v"
+    if not flatten(netlist, flat, timeout, memory_gb):
+        return False
+    sources = packages() + listed_files(TOP_LIST) + [SHELL, flat, MACRO_MODELS]
     binary = folder / "obj" / "Vtb"
     newest = max(path.stat().st_mtime for path in sources)
     if binary.exists() and binary.stat().st_mtime >= newest:
         print("  Verilator build is up to date")
     else:
+        # The build takes about 5 KB per gate, so on a shared machine we refuse to start it
+        # rather than push another job into the out-of-memory killer.
+        available = available_gb()
+        if available < min_free_gb:
+            print(f"FAIL gate {name}: {available:.1f} GB available, the Verilator build needs "
+                  f"{min_free_gb} GB (--min-free-gb)")
+            return False
+        # We compile the model at -O0, because gcc at -Os took minutes per file of the flat
+        # netlist and the run is short.
         sizes = [f"-G{key}={value}" for key, value in SMALL_SIZES.items()]
         command = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint",
-                   "-Wno-style", "-Wno-SPECIFYIGN", "--timescale", "1ns/1ps",
+                   "-Wno-style", "--timescale", "1ns/1ps",
                    "--x-assign", "unique", "--x-initial", "unique", "-j", str(jobs),
+                   "-MAKEFLAGS", "OPT_FAST=-O0",
                    "--top-module", "tb", *sizes, f"-GFRAME_LEN_MIN={limit}",
                    "-Mdir", str(folder / "obj"), "-o", "Vtb"] + [str(path) for path in sources]
         code, seconds = run(command, folder / "build.log", timeout, memory_gb)
-        print(f"  Verilator build {seconds:.0f} s, log build/gate/verilator/build.log")
+        print(f"  Verilator build {seconds:.0f} s{peak(folder / 'build.log')}, "
+              "log build/gate/verilator/build.log")
+        for line in (folder / "build.log").read_text(errors="replace").splitlines():
+            if line.startswith("- Verilator: Walltime"):
+                print(f"  {line[2:]}")
         if code != 0 or not binary.exists():
             print(f"FAIL gate {name}: Verilator build " +
                   ("timed out" if code is None else "failed"))
@@ -249,7 +432,8 @@ def singles_run(name, netlist, timeout, memory_gb, jobs, rtl):
     lines = log.read_text(errors="replace").splitlines()
     cycles = cycles_of(lines)
     speed = f", {cycles / seconds:.0f} cycles/s" if cycles and seconds else ""
-    print(f"  Verilator simulation {seconds:.0f} s{speed}, log build/gate/verilator/{name}.log")
+    print(f"  Verilator simulation {seconds:.0f} s{speed}{peak(log)}, "
+          f"log build/gate/verilator/{name}.log")
     for line in lines:
         if line.startswith(("tb: ", "ERROR", "FAIL", "%Error")) and "latency" not in line:
             print(f"  {line}")
@@ -283,6 +467,8 @@ def main():
     parser.add_argument("--timeout", type=int, default=7200, help="seconds per step")
     parser.add_argument("--memory-gb", type=int, default=10, help="per process, 0 for none")
     parser.add_argument("--jobs", type=int, default=4, help="compile jobs of the Verilator build")
+    parser.add_argument("--min-free-gb", type=int, default=8,
+                        help="memory that must be available before the Verilator build starts")
     parser.add_argument("--rtl", action="store_true",
                         help="run the singles scenario on the RTL instead of the netlist")
     args = parser.parse_args()
@@ -296,12 +482,19 @@ def main():
         return 1
     WORK.mkdir(parents=True, exist_ok=True)
 
+    tools = {None: ("iverilog", "vvp", "yosys", "verilator"), "reset": ("iverilog", "vvp"),
+             "singles": ("yosys", "verilator")}[args.only]
+    missing = [tool for tool in tools if not shutil.which(tool)]
+    if missing:
+        print(f"FAIL gate: {', '.join(missing)} not on PATH")
+        return 1
+
     passed = True
     if args.only in (None, "reset"):
         passed &= reset_check(args.reset_scenario, netlist, args.timeout, args.memory_gb)
     if args.only in (None, "singles"):
         passed &= singles_run(args.singles_scenario, netlist, args.timeout, args.memory_gb,
-                              args.jobs, rtl=False)
+                              args.jobs, rtl=False, min_free_gb=args.min_free_gb)
     return 0 if passed else 1
 
 
