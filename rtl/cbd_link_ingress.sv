@@ -3,6 +3,8 @@
 // with an epoch word written ahead of every word whose epoch differs from the last one written.
 // The read side rebuilds each time from those epoch words and offers singles and heartbeat bounds
 // to the merge leaf, while drops and dead ticks leave as lane events a fixed time after the take.
+// A drop stamped ahead of local time waits in a small store until local time reaches its stamp,
+// so that a stop before then can still count it as range in the last frame.
 module cbd_link_ingress
   import cbd_pkg::*;
 #(
@@ -56,6 +58,14 @@ module cbd_link_ingress
   // bound is our own rule and does not follow the leaf limit.
   localparam tick_t FAR_AHEAD = tick_t'(1) << (KEY_TIME_W - 1 - SUBTICK_W);
   localparam logic [DEAD_W-1:0] DEAD_MAX = '1;
+
+  // Held drops. A held stamp is never more than the far bound away from local time, so its low
+  // HOLD_TIME_W tick bits and the local time rebuild it.
+  localparam int HOLD_DEPTH = 4;
+  localparam int HOLD_INDEX_W = $clog2(HOLD_DEPTH);
+  localparam int HOLD_TIME_W = KEY_TIME_W - SUBTICK_W;
+  localparam int HOLD_HIGH_W = TICK_W - HOLD_TIME_W;
+  localparam int HOLD_DRAIN_MAX = 2 * HOLD_DEPTH + 8;
 
   // Input register
   logic                            active;
@@ -159,6 +169,42 @@ module cbd_link_ingress
   logic         [      DEAD_W-1:0] refile_chunk;
   logic                            refile_bank_r;
   logic                            refile_bank_nxt;
+
+  // Held drops
+  logic         [  HOLD_DEPTH-1:0] hold_valid_r;
+  logic         [  HOLD_DEPTH-1:0] hold_order_r;
+  logic         [ HOLD_TIME_W-1:0] hold_time_r               [HOLD_DEPTH];
+  logic                            hold_ahead;
+  logic                            hold_free;
+  logic         [HOLD_INDEX_W-1:0] hold_free_index;
+  logic                            hold_insert;
+  logic                            drop_filed;
+  logic         [HOLD_INDEX_W-1:0] scan_r;
+  logic                            candidate_valid_r;
+  logic         [HOLD_INDEX_W-1:0] candidate_index_r;
+  logic                            candidate_order_r;
+  logic         [ HOLD_TIME_W-1:0] candidate_time_r;
+  logic         [   HOLD_TIME_W:0] candidate_diff;
+  logic                            candidate_passed;
+  logic                            candidate_borrow;
+  logic                            candidate_due;
+  logic         [ HOLD_HIGH_W-1:0] candidate_high;
+  tick_t                           now_r;
+  logic         [ HOLD_HIGH_W-1:0] now_high_up_r;
+  logic         [ HOLD_HIGH_W-1:0] now_high_down_r;
+  logic                            release_gap;
+  logic                            release_fire;
+  logic                            release_valid_r;
+  logic                            release_compare_r;
+  logic                            release_resolve_r;
+  logic                            release_order_r;
+  logic                            release_order_compare_r;
+  logic                            release_order_resolve_r;
+  tick_t                           release_time_r;
+  time_t                           slot_time;
+  tick_t                           cut_time;
+  logic                            release_drop;
+  fslot_t                          release_slot;
 
   // Resolve
   word_kind_e                      resolve_kind;
@@ -436,7 +482,7 @@ module cbd_link_ingress
   // Frame slot, ready at resolve
   cbd_frame_slot u_slot (
       .i_clk (i_clk),
-      .i_time(extended_time_r),
+      .i_time(slot_time),
       .i_view(i_view),
       .o_slot(view_slot)
   );
@@ -465,7 +511,7 @@ module cbd_link_ingress
   ) u_compare_cut (
       .i_clk   (i_clk),
       .i_en    (1'b1),
-      .i_a     (extended_time_r[TIME_W-1:SUBTICK_W]),
+      .i_a     (cut_time),
       .i_b     (i_stop_time),
       .o_before(before_cut),
       .o_equal (unused_equal_cut)
@@ -889,10 +935,11 @@ module cbd_link_ingress
 
   // The now bank moves on after the stop, so it clears the tally only before the cut
   assign refile_clear = !i_stop_cut && i_view.now_bank != now_bank_r;
-  assign refile_pending = refile_drops_r != '0 || refile_ticks_r != '0;
+  assign refile_pending = refile_drops_r != '0 || refile_ticks_r != '0 || hold_valid_r != '0 ||
+      release_valid_r || release_compare_r || release_resolve_r;
   assign refile_stopped = refile_pending && !i_run;
   assign refile_keep = i_stop_cut && refile_bank_r != i_stop_bank;
-  assign refile_drop = refile_keep && refile_drops_r != '0 && !drop_nxt;
+  assign refile_drop = refile_keep && refile_drops_r != '0 && !drop_filed && !release_drop;
   assign refile_dead = refile_keep && refile_ticks_r != '0 && !dead_nxt;
   assign refile_chunk = (refile_ticks_r > COUNT_W'(DEAD_MAX)) ? DEAD_MAX :
       refile_ticks_r[DEAD_W-1:0];
@@ -920,7 +967,7 @@ module cbd_link_ingress
         refile_ticks_nxt = refile_dead ? refile_ticks_down : refile_ticks_r;
       end
     end else begin
-      if (drop_nxt && file_ahead) begin
+      if (drop_filed && file_ahead) begin
         refile_drops_nxt = refile_drops_up;
         refile_bank_nxt  = resolve_slot.bank;
       end
@@ -945,6 +992,114 @@ module cbd_link_ingress
     end
   end
 
+  // Held drops
+  // A drop stamped at or after local time is not filed when it resolves, because a stop before
+  // local time reaches the stamp must count it as range in the last frame, and the stop time is
+  // not known yet. It waits here and is filed once local time has passed its stamp, against the
+  // frame view of that cycle. After the cut every held drop is filed at once, and the stop time
+  // compare turns the ones at or after it into range. A drop that finds the store full is filed
+  // when it resolves, as if it were not ahead.
+  assign hold_ahead  = drop_nxt && !resolve_cut && !far_ahead && !before_local;
+  assign hold_insert = hold_ahead && hold_free;
+  assign drop_filed  = drop_nxt && !hold_insert;
+
+  always_comb begin
+    hold_free       = 1'b0;
+    hold_free_index = '0;
+    for (int e = HOLD_DEPTH - 1; e >= 0; e--) begin
+      if (!hold_valid_r[e]) begin
+        hold_free       = 1'b1;
+        hold_free_index = HOLD_INDEX_W'(e);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_start) begin
+      hold_valid_r <= '0;
+    end else begin
+      if (release_fire) begin
+        hold_valid_r[candidate_index_r] <= 1'b0;
+      end
+      if (hold_insert) begin
+        hold_valid_r[hold_free_index] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (hold_insert) begin
+      hold_order_r[hold_free_index] <= order_error;
+      hold_time_r[hold_free_index]  <= resolve_time_r[SUBTICK_W+:HOLD_TIME_W];
+    end
+  end
+
+  // Scan one entry a cycle
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_start) begin
+      scan_r            <= '0;
+      candidate_valid_r <= 1'b0;
+    end else begin
+      scan_r            <= scan_r + 1'b1;
+      candidate_valid_r <= hold_valid_r[scan_r] && !(release_fire && candidate_index_r == scan_r);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    candidate_index_r <= scan_r;
+    candidate_order_r <= hold_order_r[scan_r];
+    candidate_time_r  <= hold_time_r[scan_r];
+    now_r             <= i_now;
+    now_high_up_r     <= i_now[TICK_W-1:HOLD_TIME_W] + 1'b1;
+    now_high_down_r   <= i_now[TICK_W-1:HOLD_TIME_W] - 1'b1;
+  end
+
+  // The borrow of the low difference tells which side of a wrap of the low bits the stamp lies
+  assign candidate_diff   = {1'b0, now_r[HOLD_TIME_W-1:0]} - {1'b0, candidate_time_r};
+  assign candidate_borrow = candidate_diff[HOLD_TIME_W];
+  assign candidate_passed = !candidate_diff[HOLD_TIME_W-1];
+  assign candidate_due    = candidate_valid_r && (candidate_passed || i_stop_cut);
+
+  always_comb begin
+    candidate_high = now_r[TICK_W-1:HOLD_TIME_W];
+    if (candidate_passed && candidate_borrow) begin
+      candidate_high = now_high_down_r;
+    end else if (!candidate_passed && !candidate_borrow) begin
+      candidate_high = now_high_up_r;
+    end
+  end
+
+  // A released drop borrows the slot and cut compares of the order check pipeline, so it goes
+  // only when the next word into the extended stage is neither a single nor a heartbeat. Its
+  // resolve cycle then has no drop of its own.
+  assign release_gap = !(decode_valid_r &&
+      (decode_kind == WORD_SINGLE || decode_kind == WORD_HEARTBEAT));
+  assign release_fire = candidate_due && release_gap;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_start) begin
+      release_valid_r   <= 1'b0;
+      release_compare_r <= 1'b0;
+      release_resolve_r <= 1'b0;
+    end else begin
+      release_valid_r   <= release_fire;
+      release_compare_r <= release_valid_r;
+      release_resolve_r <= release_compare_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    release_time_r          <= {candidate_high, candidate_time_r};
+    release_order_r         <= candidate_order_r;
+    release_order_compare_r <= release_order_r;
+    release_order_resolve_r <= release_order_compare_r;
+  end
+
+  assign slot_time = release_valid_r ? {release_time_r, SUBTICK_W'(0)} : extended_time_r;
+  assign cut_time = release_valid_r ? release_time_r : extended_time_r[TIME_W-1:SUBTICK_W];
+  assign release_drop = release_resolve_r;
+  assign release_slot = resolve_cut ? '{range: 1'b1, bank: i_stop_bank} : view_slot;
+
   // Lane events
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_start) begin
@@ -952,7 +1107,7 @@ module cbd_link_ingress
       dead_valid_r <= 1'b0;
       malformed_r  <= 1'b0;
     end else begin
-      drop_valid_r <= drop_nxt || refile_drop;
+      drop_valid_r <= drop_filed || refile_drop || release_drop;
       dead_valid_r <= dead_nxt || refile_dead;
       malformed_r <= (resolve_valid_r && resolve_malformed_r) || (resolve_heartbeat && order_error);
     end
@@ -966,6 +1121,10 @@ module cbd_link_ingress
     if (refile_drop) begin
       drop_outcome_r <= CNT_ORDER;
       drop_slot_r    <= '{range: 1'b1, bank: i_stop_bank};
+    end
+    if (release_drop) begin
+      drop_outcome_r <= release_order_resolve_r ? CNT_ORDER : CNT_OVERFLOW;
+      drop_slot_r    <= release_slot;
     end
     if (refile_dead) begin
       dead_ticks_r <= refile_chunk;
@@ -1053,15 +1212,43 @@ module cbd_link_ingress
   // Words resolved after the cut are either cut or before the stop time, so the tally is closed
   a_no_refile_after_cut :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_start)
-      i_stop_cut |-> !((drop_nxt || dead_nxt) && file_ahead));
+      i_stop_cut |-> !((drop_filed || dead_nxt) && file_ahead));
 
   a_refile_no_wrap :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_start)
-      !(refile_drops_r == '1 && drop_nxt && file_ahead));
+      !(refile_drops_r == '1 && drop_filed && file_ahead));
 
   a_refile_only_stopped :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_start)
       refile_drop || refile_dead |-> !i_run);
+
+  // A full store files at once, and a released drop never meets another drop on the lane
+  a_full_store_files_at_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_start)
+      hold_ahead && !hold_free |-> drop_filed);
+
+  a_release_lane_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_start)
+      release_drop |-> !drop_nxt && !refile_drop);
+
+  a_release_after_stamp :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_start)
+      release_fire && !i_stop_cut |-> candidate_passed);
+
+  // The store empties within HOLD_DRAIN_MAX cycles of the cut
+  int unsigned hold_drain_age_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_start || !i_stop_cut || hold_valid_r == '0) begin
+      hold_drain_age_r <= 0;
+    end else begin
+      hold_drain_age_r <= hold_drain_age_r + 1;
+    end
+  end
+
+  a_hold_drains_after_cut :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_start)
+      hold_drain_age_r < HOLD_DRAIN_MAX);
 
   a_item_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_start)

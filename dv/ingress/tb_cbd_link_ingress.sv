@@ -71,6 +71,7 @@ module tb_cbd_link_ingress;
   // Scripted cases drive the link themselves and check the lane events they expect
   bit              scripted = 1'b0;
   lane_event_t     drops               [$];
+  tick_t           drop_times          [$];
   lane_event_t     deads               [$];
 
   longint unsigned scripted_out = 0;
@@ -140,7 +141,10 @@ module tb_cbd_link_ingress;
     end
 
     if (scripted) begin
-      if (rst_n && lane.drop_valid) drops.push_back(lane);
+      if (rst_n && lane.drop_valid) begin
+        drops.push_back(lane);
+        drop_times.push_back(now);
+      end
       if (rst_n && lane.dead_valid) deads.push_back(lane);
     end else if (rst_n && tvalid && tready) begin
       expected.push_back(expect_single(single_word_t'(tdata)));
@@ -355,15 +359,17 @@ module tb_cbd_link_ingress;
     start_run();
     scripted = 1'b1;
     drops.delete();
+    drop_times.delete();
     deads.delete();
     scripted_out   = 0;
     malformed_seen = 0;
   endtask
 
-  // Local time in frame 3 (bank 1) and words stamped in frame 4 and past B(5), filed in bank 0. The
-  // stop comes 1500 cycles later, still in frame 3, so frame 4 is never written. After the cut the
-  // order drop and the dead ticks of both heartbeats must come again as range in bank 1. The link
-  // is silent by then, and it must leave silence until the refile is done.
+  // Local time in frame 3 (bank 1) and words stamped in frame 4 and past B(5). The dead ticks are
+  // filed in bank 0 and the order drop is held, because it is stamped ahead of local time. The stop
+  // comes 1500 cycles later, still in frame 3, so frame 4 is never written. After the cut the dead
+  // ticks of both heartbeats must come again and the held drop must come once, all as range in
+  // bank 1. The link is silent by then, and it must leave silence until the refile is done.
   task automatic refile_case();
     tick_t boundary;
     boundary = now + tick_t'(3000);
@@ -371,17 +377,16 @@ module tb_cbd_link_ingress;
     start_scripted();
     run_cycles(10);
     send_words('{single_at(boundary + tick_t'(500)), single_at(boundary + tick_t'(100)),
-                 heartbeat_at(boundary + tick_t'(600), 11),
-                 heartbeat_at(boundary + tick_t'(30_000), 5)});
+               heartbeat_at(boundary + tick_t'(600), 11),
+               heartbeat_at(boundary + tick_t'(30_000), 5)});
     run_cycles(1500);
     if (!silent) fail("refile: link not silent before the stop");
     stop_now(1'b1);
 
-    if (drops.size() != 2) begin
-      fail($sformatf("refile: %0d drops, expected 2", drops.size()));
+    if (drops.size() != 1) begin
+      fail($sformatf("refile: %0d drops, expected 1", drops.size()));
     end else begin
-      check_slot("order drop in frame 4", drops[0].drop_slot, '{range: 1'b0, bank: 1'b0});
-      check_slot("refiled order drop", drops[1].drop_slot, '{range: 1'b1, bank: 1'b1});
+      check_slot("held order drop", drops[0].drop_slot, '{range: 1'b1, bank: 1'b1});
     end
     if (deads.size() != 3) begin
       fail($sformatf("refile: %0d dead-tick events, expected 3", deads.size()));
@@ -399,8 +404,8 @@ module tb_cbd_link_ingress;
   endtask
 
   // As above, but local time enters frame 4 before the stop, and the view then moves on to frames
-  // 4 and 5. What was filed in frame 4 stays there, and only a drop filed later in frame 5 comes
-  // again at a stop in frame 4.
+  // 4 and 5. The first order drop is filed in frame 4 once local time passes its stamp. A second one
+  // stamped in frame 5 is still held at a stop in frame 4 and comes as range in bank 0.
   task automatic refile_cleared_case();
     tick_t boundary;
     boundary = now + tick_t'(300);
@@ -408,7 +413,7 @@ module tb_cbd_link_ingress;
     start_scripted();
     run_cycles(10);
     send_words('{single_at(boundary + tick_t'(500)), single_at(boundary + tick_t'(100)),
-                 heartbeat_at(boundary + tick_t'(600), 11)});
+               heartbeat_at(boundary + tick_t'(600), 11)});
     while (now != boundary + tick_t'(10)) @(posedge clk);
     view <= view_of(4, boundary, boundary + tick_t'(20_000), boundary + tick_t'(40_000), 1'b0);
     run_cycles(10);
@@ -416,16 +421,103 @@ module tb_cbd_link_ingress;
     run_cycles(200);
     stop_now(1'b0);
 
-    if (drops.size() != 3) begin
-      fail($sformatf("refile cleared: %0d drops, expected 3", drops.size()));
+    if (drops.size() != 2) begin
+      fail($sformatf("refile cleared: %0d drops, expected 2", drops.size()));
     end else begin
       check_slot("order drop in frame 4", drops[0].drop_slot, '{range: 1'b0, bank: 1'b0});
-      check_slot("order drop in frame 5", drops[1].drop_slot, '{range: 1'b0, bank: 1'b1});
-      check_slot("refiled order drop", drops[2].drop_slot, '{range: 1'b1, bank: 1'b0});
+      if (drop_times[0] <= boundary + tick_t'(100))
+        fail("refile cleared: order drop filed before local time reached its stamp");
+      check_slot("held order drop in frame 5", drops[1].drop_slot, '{range: 1'b1, bank: 1'b0});
     end
     if (deads.size() != 1)
       fail($sformatf("refile cleared: %0d dead-tick events, expected 1", deads.size()));
     $display("%-26s drops %0d, dead events %0d", "refile cleared", drops.size(), deads.size());
+  endtask
+
+  // Order drops stamped ahead of local time in frame 3, which becomes the last frame. The one at
+  // +1500 must be filed under its own outcome once local time has passed it, and the one at +1700
+  // must come as range at a stop at +1600.
+  task automatic held_order_case();
+    tick_t base;
+    base = now;
+    view <= view_of(3, base - tick_t'(1000), base + tick_t'(5000), base + tick_t'(25_000), 1'b1);
+    start_scripted();
+    run_cycles(10);
+    send_words('{single_at(base + tick_t'(2000)), single_at(base + tick_t'(1500)),
+               single_at(base + tick_t'(1700))});
+    run_cycles(50);
+    if (drops.size() != 0) fail("held order: a drop ahead of local time was filed at once");
+    while (now != base + tick_t'(1599)) @(posedge clk);
+    stop_now(1'b1);
+
+    if (drops.size() != 2) begin
+      fail($sformatf("held order: %0d drops, expected 2", drops.size()));
+    end else begin
+      if (drops[0].drop_outcome != CNT_ORDER) fail("held order: first drop not order");
+      check_slot("order drop before the stop time", drops[0].drop_slot,
+                 '{range: 1'b0, bank: 1'b1});
+      if (drop_times[0] <= base + tick_t'(1500) || drop_times[0] > base + tick_t'(1520))
+        fail($sformatf("held order: drop at +1500 filed at local time +%0d", drop_times[0] - base));
+      check_slot("order drop after the stop time", drops[1].drop_slot,
+                 '{range: 1'b1, bank: 1'b1});
+    end
+    $display("%-26s drops %0d", "held order drops", drops.size());
+  endtask
+
+  // A burst of 76 singles stamped ahead of local time against a blocked output. The first four
+  // overflow drops are held and the rest find the store full and are filed at once, as overflow
+  // in their own frame. The stop then falls between the second and third held stamps.
+  task automatic held_overflow_case();
+    tick_t              base;
+    tick_t              stop_tick;
+    logic        [63:0] words          [$];
+    int unsigned        filed_at_once;
+    int unsigned        first_overflow;
+    int                 stop_offset;
+    base = now;
+    view <= view_of(3, base - tick_t'(1000), base + tick_t'(20_000), base + tick_t'(40_000), 1'b1);
+    ready_percent = 0;
+    start_scripted();
+    run_cycles(10);
+    for (int i = 0; i < 76; i++) words.push_back(single_at(base + tick_t'(3000 + 10 * i)));
+    send_words(words);
+    run_cycles(20);
+    filed_at_once  = drops.size();
+    first_overflow = 76 - (filed_at_once + 4);
+    foreach (drops[i]) begin
+      if (drops[i].drop_outcome != CNT_OVERFLOW)
+        fail("held overflow: a drop filed at once is not overflow");
+      check_slot("overflow drop with the store full", drops[i].drop_slot,
+                 '{range: 1'b0, bank: 1'b1});
+    end
+    if (filed_at_once == 0 || filed_at_once > 10)
+      fail($sformatf("held overflow: %0d drops filed at once", filed_at_once));
+
+    stop_offset = 3000 + 10 * (int'(first_overflow) + 2) - 5;
+    stop_tick   = base + tick_t'(stop_offset);
+    while (now + 1'b1 != stop_tick) @(posedge clk);
+    stop_now(1'b1);
+
+    if (drops.size() != filed_at_once + 4) begin
+      fail($sformatf("held overflow: %0d drops, expected %0d", drops.size(), filed_at_once + 4));
+    end else begin
+      for (int i = 0; i < 4; i++) begin
+        if (drops[filed_at_once+i].drop_outcome != CNT_OVERFLOW)
+          fail("held overflow: a held drop is not overflow");
+      end
+      check_slot("held overflow before the stop time", drops[filed_at_once].drop_slot,
+                 '{range: 1'b0, bank: 1'b1});
+      check_slot("held overflow before the stop time", drops[filed_at_once+1].drop_slot,
+                 '{range: 1'b0, bank: 1'b1});
+      check_slot("held overflow after the stop time", drops[filed_at_once+2].drop_slot,
+                 '{range: 1'b1, bank: 1'b1});
+      check_slot("held overflow after the stop time", drops[filed_at_once+3].drop_slot,
+                 '{range: 1'b1, bank: 1'b1});
+    end
+    $display("%-26s overflow drops %0d, %0d filed at once", "held overflow drops", drops.size(),
+             filed_at_once);
+    ready_percent = 100;
+    run_cycles(DRAIN_CYCLES);
   endtask
 
   // A single and a heartbeat held by the detector across a stop and a time reload 2^26 ticks back
@@ -575,6 +667,8 @@ module tb_cbd_link_ingress;
     stop_cut_case();
     refile_case();
     refile_cleared_case();
+    held_order_case();
+    held_overflow_case();
     far_ahead_case();
     epoch_only_case();
     if (errors == 0) $display("PASS ingress");
