@@ -439,9 +439,13 @@ module formal_cbd_conservation
   logic              passed;
   logic              drained;
 
-  assign passed = sorter_wmark_seen_r && (!single_seen_r || time_before(
+  // Local time must pass every single too, because an ingress holds a drop stamped ahead of local
+  // time until then
+  assign passed = sorter_wmark_seen_r && (!single_seen_r || (time_before(
       latest_single_r + TIME_W'(set_q.window), sorter_wmark_r
-  ));
+  ) && time_before(
+      latest_single_r, {now_r, SUBTICK_W'(0)}
+  )));
   assign drained = passed_age_r == AGE_W'(QUIET_CYCLES) && word_age_r == AGE_W'(QUIET_CYCLES) &&
       take == '0;
 

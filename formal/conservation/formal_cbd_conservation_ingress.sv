@@ -261,6 +261,8 @@ module formal_cbd_conservation_ingress
   logic                                single_out;
   logic                                drop_out;
   logic                                dead_out;
+  logic    [  QUEUE_W-1:0]             drop_match;
+  logic                                drop_found;
 
   assign single_out = item_valid && i_item_ready && item.is_single;
   assign drop_out   = lane.drop_valid;
@@ -290,7 +292,9 @@ module formal_cbd_conservation_ingress
       // Order drops by frame of the dropped single
       if (drop_out) begin
         for (int entry = 0; entry < WORDS_MAX - 1; entry++) begin
-          drop_queue_r[entry] <= drop_queue_r[entry+1];
+          if (QUEUE_W'(entry) >= drop_match) begin
+            drop_queue_r[entry] <= drop_queue_r[entry+1];
+          end
         end
       end
       if (single_dropped) begin
@@ -313,6 +317,39 @@ module formal_cbd_conservation_ingress
     end
   end
 
+  // The ingress holds a drop stamped ahead of local time until local time passes it, so drops can
+  // leave out of order. An in-range event takes the oldest pending drop of its landing frame. A range
+  // event takes the oldest pending drop of a frame before the open ones, else of the earliest frame
+  // after them, else the oldest of all.
+  function automatic logic [4:0] drop_rank(logic [2:0] frame, logic [FRAME_W-1:0] oldest);
+    if (frame == FRAME_BEFORE || (frame < 3'(NUM_FRAMES) && frame < 3'(oldest))) return 5'd0;
+    if (frame == FRAME_AFTER || frame > 3'(oldest) + 3'd1) return {2'd1, frame};
+    return {2'd2, 3'd0};
+  endfunction
+
+  always_comb begin
+    logic [4:0] best;
+    drop_found = 1'b0;
+    drop_match = '0;
+    best       = '1;
+    for (int entry = 0; entry < WORDS_MAX; entry++) begin
+      if (QUEUE_W'(entry) < drop_count_r) begin
+        if (!lane.drop_slot.range) begin
+          if (!drop_found && drop_queue_r[entry] == {1'b0, landing_frame(
+                  lane.drop_slot.bank, frame_r
+              )}) begin
+            drop_found = 1'b1;
+            drop_match = QUEUE_W'(entry);
+          end
+        end else if (!drop_found || drop_rank(drop_queue_r[entry], frame_r) < best) begin
+          drop_found = 1'b1;
+          drop_match = QUEUE_W'(entry);
+          best       = drop_rank(drop_queue_r[entry], frame_r);
+        end
+      end
+    end
+  end
+
   // Output order, by time
   time_t out_time_r;
   logic  out_seen_r;
@@ -327,16 +364,32 @@ module formal_cbd_conservation_ingress
     end
   end
 
-  // Drained: no word for QUIET_CYCLES cycles, and the merge side ready all that time
-  logic [AGE_W-1:0] quiet_age_r;
-  logic             drained;
+  // Drained: no word for QUIET_CYCLES cycles, the merge side ready all that time, and local time past
+  // every single taken, because a held drop leaves only once local time passes its stamp
+  logic  [AGE_W-1:0] quiet_age_r;
+  logic              drained;
+  time_t             latest_single_r;
+  logic              single_seen_r;
+  logic              local_passed;
+
+  assign local_passed = !single_seen_r || time_before(latest_single_r, {now_r, SUBTICK_W'(0)});
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      latest_single_r <= '0;
+      single_seen_r   <= 1'b0;
+    end else if (take && word_kind == WORD_SINGLE) begin
+      latest_single_r <= single_seen_r ? time_latest(latest_single_r, word_time) : word_time;
+      single_seen_r   <= 1'b1;
+    end
+  end
 
   assign drained = quiet_age_r == AGE_W'(QUIET_CYCLES);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       quiet_age_r <= '0;
-    end else if (take || !i_item_ready) begin
+    end else if (take || !i_item_ready || !local_passed) begin
       quiet_age_r <= '0;
     end else if (quiet_age_r != AGE_W'(QUIET_CYCLES)) begin
       quiet_age_r <= quiet_age_r + AGE_W'(1);
@@ -357,9 +410,7 @@ module formal_cbd_conservation_ingress
   endfunction
 
   assign single_ok = !single_out || (single_count_r != '0 && item.single == single_queue_r[0]);
-  assign drop_ok = !drop_out || (drop_count_r != '0 && lane.drop_outcome == CNT_ORDER && slot_fits(
-      lane.drop_slot, drop_queue_r[0], frame_r
-  ));
+  assign drop_ok = !drop_out || (drop_count_r != '0 && lane.drop_outcome == CNT_ORDER && drop_found);
   assign dead_ok = !dead_out || (dead_count_r != '0 && lane.dead_ticks == dead_queue_r[0] &&
       slot_fits(
       lane.dead_slot, dead_frame_queue_r[0], frame_r
