@@ -105,12 +105,21 @@ At a stop, drops and dead ticks stamped at or after the stop time belong to the 
 view shows the cut only several cycles after the stop, so every ingress compares its words with the stop
 time itself from two cycles after the stop on. The bank of the stop time is the same for every link, so
 the accountant works it out once against the view of the stop cycle, holds it in a register and fans it
-out with the cut flag. Words taken earlier can already have been filed in the open frame after the frame
-of local time, when they were stamped ahead of local time. Each ingress keeps a tally of those (drops and
-dead ticks) since the bank of local time last changed. If the stop lands in that frame we forget the
-tally, otherwise that frame is never written, and we file the tally again as ``range`` and dead ticks of
-the last frame, one drop per cycle. The link stays busy until then, so its stream ends afterwards and
-the last frame waits for it.
+out with the cut flag.
+
+A drop stamped ahead of local time is not filed when its order check resolves. Each ingress keeps up to
+four such drops (25 bits of stamp and an outcome bit each) and looks at one of them per cycle. Once local
+time has passed a stamp, the drop goes through the frame slot and stop compares of the order check
+pipeline in a cycle where no single or heartbeat needs them, and is filed like any other drop. After the
+cut every held drop goes that way at once, and the stop compare makes the ones at or after the stop time
+``range``. A drop that finds four held is filed when it resolves.
+
+Dead ticks are never held, and neither is a drop that found the store full. Either can already have been
+filed in the open frame after the frame of local time. Each ingress keeps a tally of those since the bank
+of local time last changed. If the stop lands in that frame we forget the tally, otherwise that frame is
+never written, and we file the tally again as ``range`` and dead ticks of the last frame, one drop per
+cycle. The link stays busy until then and until its held drops are filed, so its stream ends afterwards
+and the last frame waits for it.
 
 Watermark merge
 ---------------

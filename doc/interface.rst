@@ -941,12 +941,26 @@ This also holds where the ingress decides the frame itself. A single dropped as 
 and stamped at or after the stop time is counted ``range`` in the last frame, and the dead ticks of a
 heartbeat stamped at or after the stop time count in the last frame. A single far ahead of local time
 counts by the time given to it under ingress rules. The ingress decides this against the stop time itself
-for every word taken in the last 3 cycles before the stop, whatever the published view shows by then. A
-word taken earlier and stamped ahead of local time may already have had its drop or dead ticks filed in
-the frame after the frame of local time. When the stop leaves that frame unwritten, the ingress files
-them again as ``range`` and dead ticks of the last frame, one drop per cycle, before its link's stream
-ends. Note that a drop filed before the stop in the last frame itself keeps its own outcome
-(``overflow`` or ``order``) even when it is stamped at or after the stop time.
+for every word taken in the last 3 cycles before the stop, whatever the published view shows by then.
+
+A drop stamped at or after the local time 3 cycles after its take is held by its link's ingress, because
+the stop time is not known yet. It is counted within 12 cycles after local time passes its stamp, later
+only while its link takes a single or heartbeat in every cycle, and the frames as they stand then decide
+its frame and whether it is ``range``. At a stop, every drop still held is
+counted against the stop time within 24 cycles of the stop cycle, before its link's stream ends. For
+example, with the stop time at tick 1,000,000, an ``order`` drop taken at tick 990,000 and stamped at tick
+995,000 is counted ``order`` when local time passes 995,000, and one stamped at tick 1,000,010 is counted
+``range`` in the last frame at the stop.
+
+Each link holds up to 4 such drops. A drop that finds 4 held is counted when its order check resolves, as
+if it were not ahead. It keeps its own outcome (``overflow`` or ``order``) in its own frame even when a
+stop comes before local time reaches its stamp, which is the one case of a single at or after the stop
+time not counted ``range``. It takes more than 4 drops on one link stamped ahead of local time at once.
+
+Dead ticks are never held. A heartbeat taken before the stop and stamped ahead of local time may already
+have had its dead ticks filed in the frame after the frame of local time, and so may a drop that found
+its store full. When the stop leaves that frame unwritten, the ingress files them again as dead ticks
+and ``range`` of the last frame, one drop per cycle, before its link's stream ends.
 
 The last frame is the frame that holds the stop time, with two special cases. A stop before
 ``FRAME_START`` makes frame 0 the last frame, with length 0 and marked truncated. A stop exactly on a

@@ -26,6 +26,7 @@ CLOSE_DELAY = DELAY_MAX + WINDOW_MAX + 1
 FAR_AHEAD = 1 << 31
 FAR_CHECK = 3
 FIFO_DEPTH = 64
+HOLD_DEPTH = 4
 FRAME_LEN_MAX = (1 << 40) - (1 << 23)
 COUNT_MASK = (1 << 40) - 1
 RECORD_BURST = 16
@@ -49,6 +50,8 @@ STOP_DRAIN = (150, 12000)
 RECORD_SETTLE = 8000
 MALFORMED_SETTLE = 32
 LANE = 16
+# A word is checked this many cycles after it is taken
+ORDER_CHECK = 5
 
 # Outcomes and counter items
 OUTCOMES = ["overflow", "order", "late", "energy", "pileup", "paired", "geometry", "multiple",
@@ -1616,15 +1619,20 @@ class Model:
                 continue
             single.frame, outcome = place[0], "range" if place[1] else "late"
             add(single.frame, single.link, ITEM[outcome], 1)
-        for outcome, link, time, cycle in ingress.drops:
+        filings = self._held_drops(run, ingress.drops)
+        for (outcome, link, time, cycle), filing in zip(ingress.drops, filings):
             # A single dropped for order or overflow at or after the stop time is still range
             if stop_low is not None and time >= stop_low:
                 if time < stop_high:
                     self.errors.append(f"dropped single at {time} units may lie on either side "
                                        "of the stop time")
+                if filing == "full":
+                    self.errors.append(f"dropped single at {time} units on link {link} found its "
+                                       "store full and lies after the stop time")
                 add(last, link, ITEM["range"], 1)
                 continue
-            place = self._place(result, time, cycle, cycle + LANE)
+            first, end = (cycle, cycle + LANE) if filing in (None, "full") else filing
+            place = self._place(result, time, first, end)
             if place is not None and outcome == "far":
                 add(place[0], link, ITEM["order"], 1)
             elif place is not None:
@@ -1669,6 +1677,35 @@ class Model:
             frame.globals = {0: (0, length), 1: (0, length)}
             for item in (2, 3, 4):
                 frame.globals[item] = (0, 0) if self.stim.lossless else None
+
+    def _held_drops(self, run, drops):
+        """When each drop is filed. A drop stamped at or after local time three cycles after the take
+        waits in its link's store until local time passes its stamp, and one that finds the store
+        full is filed when it is checked. Gives a cycle bracket for a held drop, None for one filed
+        when checked and "full" for one that found the store full."""
+        filings = []
+        store = defaultdict(list)
+        for outcome, link, time, cycle in drops:
+            lead = time // UNITS_PER_TICK - run.local(cycle) - FAR_CHECK
+            if outcome == "far" or lead < 0:
+                filings.append(None)
+                continue
+            check = cycle + ORDER_CHECK
+            held = store[link]
+            sure = sum(1 for release, _ in held if release > check)
+            maybe = sum(1 for release, end in held if release <= check < end)
+            if sure >= HOLD_DEPTH:
+                filings.append("full")
+                continue
+            if sure + maybe >= HOLD_DEPTH:
+                self.errors.append(f"drop on link {link} at cycle {cycle} may or may not find its "
+                                   "store full")
+                filings.append("full")
+                continue
+            release = cycle + FAR_CHECK + lead
+            held.append((release, release + PIPE))
+            filings.append((release, release + PIPE + LANE))
+        return filings
 
     def _merge(self, run, ingress, watermark):
         """Split the singles into late ones and the released stream, in merge order."""
