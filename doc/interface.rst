@@ -944,18 +944,19 @@ counts by the time given to it under ingress rules. The ingress decides this aga
 for every word taken in the last 3 cycles before the stop, whatever the published view shows by then.
 
 A drop stamped at or after the local time 3 cycles after its take is held by its link's ingress, because
-the stop time is not known yet. It is counted within 12 cycles after local time passes its stamp, later
-only while its link takes a single or heartbeat in every cycle, and the frames as they stand then decide
-its frame and whether it is ``range``. At a stop, every drop still held is
-counted against the stop time within 24 cycles of the stop cycle, before its link's stream ends. For
-example, with the stop time at tick 1,000,000, an ``order`` drop taken at tick 990,000 and stamped at tick
-995,000 is counted ``order`` when local time passes 995,000, and one stamped at tick 1,000,010 is counted
-``range`` in the last frame at the stop.
+the stop time is not known yet. It is counted within 12 cycles after local time passes its stamp (later
+only while its link takes a single or heartbeat in every cycle), and the frames as they stand then decide
+its frame and whether it is ``range``. At a stop, every drop still held is counted against the stop time
+within 24 cycles of the stop cycle, before its link's stream ends. For example, with the stop time at
+tick 1,000,000, an ``order`` drop taken at tick 990,000 and stamped at tick 995,000 is counted ``order``
+when local time passes 995,000, and one stamped at tick 1,000,010 is counted ``range`` in the last frame
+at the stop.
 
 Each link holds up to 4 such drops. A drop that finds 4 held is counted when its order check resolves, as
-if it were not ahead. It keeps its own outcome (``overflow`` or ``order``) in its own frame even when a
-stop comes before local time reaches its stamp, which is the one case of a single at or after the stop
-time not counted ``range``. It takes more than 4 drops on one link stamped ahead of local time at once.
+if it were not ahead, and keeps the outcome and frame given to it then even when a stop comes before
+local time reaches its stamp. This is the one case in which a single at or after the stop time can be
+counted outside ``range`` of the last frame, and it needs more than 4 drops on one link stamped ahead of
+local time at the same time.
 
 Dead ticks are never held. A heartbeat taken before the stop and stamped ahead of local time may already
 have had its dead ticks filed in the frame after the frame of local time, and so may a drop that found
