@@ -2,9 +2,9 @@
 // time to 56 bits, check it for form and order, and keep it as a raw word in a 64-entry RAM FIFO,
 // with an epoch word written ahead of every word whose epoch differs from the last one written.
 // The read side rebuilds each time from those epoch words and offers singles and heartbeat bounds
-// to the merge leaf, while drops and dead ticks leave as lane events a fixed time after the take.
-// A drop stamped ahead of local time waits in a small store until local time reaches its stamp,
-// so that a stop before then can still count it as range in the last frame.
+// to the merge leaf. Drops and dead ticks leave as lane events a fixed time after the take, except
+// a drop stamped ahead of local time, which waits until local time passes its stamp so that a stop
+// before then can still count it as range in the last frame.
 module cbd_link_ingress
   import cbd_pkg::*;
 #(
