@@ -2,11 +2,12 @@
 """Prove a mutant equivalent to the unchanged module with Yosys equivalence checking."""
 
 import argparse
-import subprocess
 import sys
 from pathlib import Path
 
 sys.path.insert(0, str(Path(__file__).resolve().parent))
+sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
+import run_tests  # noqa: E402
 
 SEQUENCE_DEPTH = 3
 PROOF_TIMEOUT = 3600
@@ -71,13 +72,14 @@ def prove(row, proofs, work):
                                     gold=gold, gate=gate, top=gold.stem, blacklist=blacklist,
                                     depth=SEQUENCE_DEPTH))
     log = folder / "equiv.log"
-    try:
-        result = subprocess.run(["yosys", "-q", "-l", str(log), str(script)], cwd=folder,
-                                capture_output=True, text=True, timeout=PROOF_TIMEOUT)
-    except subprocess.TimeoutExpired:
+    if log.exists():
+        log.unlink()
+    returncode = run_tests.run_logged(["yosys", "-q", "-l", str(log), str(script)],
+                                      folder / "yosys.out", folder, PROOF_TIMEOUT)
+    if returncode is None:
         return False, f"proof timed out after {PROOF_TIMEOUT} s, see {log}"
     text = log.read_text(errors="replace") if log.exists() else ""
-    if result.returncode != 0 or "Equivalence successfully proven!" not in text:
+    if returncode != 0 or "Equivalence successfully proven!" not in text:
         return False, f"not proved, see {log}"
     return True, f"proved with equiv_induct, see {log}"
 

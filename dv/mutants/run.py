@@ -5,7 +5,6 @@ import argparse
 import concurrent.futures
 import os
 import shutil
-import subprocess
 import sys
 import time
 from pathlib import Path
@@ -92,38 +91,20 @@ def find_line(lines, row):
     return min(places, key=lambda index: (abs(index + 1 - row["line"]), index))
 
 
-def scenario_build(root, name):
-    for line in (root / "dv" / "tests" / "cases" / f"{name}.scn").read_text().splitlines():
-        words = line.split("#", 1)[0].split()
-        if words[:1] == ["build"]:
-            return words[1]
-    return "small"
-
-
 def build(test, root, jobs):
     """Build the test in the copy. Return (status, detail), status None when built."""
     if test["kind"] == "verilator":
         work = Path("build") / "test" / test["name"]
         (root / work).mkdir(parents=True, exist_ok=True)
         return run_tests.build_test(test, root, work, jobs)
-    if test["top"] != TOP_RUNNER:
+    if test["top"] != TOP_RUNNER or not run_tests.scenario_build(root, test["args"][0]):
         return None, ""
     # The scenario runner builds the top-level testbench only when it is older than its sources,
     # so we build it here first to tell a build error from a failing run.
     name = test["args"][0]
-    script = ("import sys; sys.path.insert(0, 'dv/model'); import run_top; "
-              f"problem = run_top.build('{name}', '{scenario_build(root, name)}'); "
-              "print(problem or 'built'); sys.exit(1 if problem else 0)")
-    log = root / "build" / f"{name}_build.log"
-    log.parent.mkdir(parents=True, exist_ok=True)
-    returncode = run_tests.run_logged([sys.executable, "-c", script], log, root,
-                                      run_tests.BUILD_TIMEOUT * 2,
-                                      dict(os.environ, CBD_BUILD_JOBS=str(jobs)))
-    if returncode is None:
-        return "build-error", "build timed out"
-    if returncode != 0:
-        return "build-error", log.read_text(errors="replace").strip().splitlines()[-1]
-    return None, ""
+    build_kind, frame_len_min = run_tests.scenario_build(root, name)
+    return run_tests.build_scenario(root, build_kind, frame_len_min,
+                                    root / "build" / f"{name}_build.log", jobs)
 
 
 def run_in(test, root, jobs, timeout):
@@ -135,10 +116,20 @@ def run_in(test, root, jobs, timeout):
     return status, detail, time.monotonic() - started
 
 
-def run_mutant(row, tests, timeouts, source, work, jobs):
+def run_mutant(row, tests, timeouts, source, work, jobs, waiver, proofs):
+    """Run the row and settle a listed survivor. A proof runs here, alongside the other rows."""
     started = time.monotonic()
+    processor = run_tests.charged()
     outcome, detail = mutate_and_run(row, tests, timeouts, source, work, jobs)
-    return outcome, detail, time.monotonic() - started
+    if outcome == "survived" and waiver:
+        kind, reason = waiver
+        if kind in ("waived", "known"):
+            outcome, detail = kind, reason
+        else:
+            proved, detail = prove.prove(row, proofs, work)
+            if proved:
+                outcome = kind
+    return outcome, detail, time.monotonic() - started, run_tests.charged() - processor
 
 
 def mutate_and_run(row, tests, timeouts, source, work, jobs):
@@ -186,6 +177,8 @@ def main():
                         help="mutants at a time")
     parser.add_argument("--build-jobs", type=int, help="compile jobs of each build")
     parser.add_argument("--all-units", action="store_true", help="ignore the unit switches")
+    parser.add_argument("--baseline", metavar="FILE",
+                        help="take the unchanged runs from the outcomes a test run left in FILE")
     parser.add_argument("ids", nargs="*", help="run only these mutants")
     args = parser.parse_args()
 
@@ -226,23 +219,35 @@ def main():
 
     # Every test must pass on the unchanged tree, or a kill means nothing. Its run time sets the
     # time-out of its mutants.
-    baseline = work / "baseline"
-    copy_tree(source, baseline)
     names = sorted({name for row in rows for name in row["tests"]})
     timeouts = {}
-    with concurrent.futures.ThreadPoolExecutor(max_workers=min(workers, len(names))) as pool:
-        futures = {pool.submit(run_in, tests[name], baseline, jobs, run_tests.RUN_TIMEOUT): name
-                   for name in names}
-        for future in concurrent.futures.as_completed(futures):
-            name = futures[future]
-            status, detail, seconds = future.result()
-            if status == "pass":
-                timeouts[name] = max(TIME_FLOOR, TIME_FACTOR * seconds)
-                print(f"baseline    {name} passes in {seconds:.0f} s")
-            else:
-                print(f"FAIL baseline {name} ({status}: {detail})")
 
-    # Top-level scenarios build longest, so they go first.
+    def settle_baseline(name, status, detail, seconds, where=""):
+        if status == "pass":
+            timeouts[name] = max(TIME_FLOOR, TIME_FACTOR * seconds)
+            print(f"baseline    {name} passes in {seconds:.0f} s{where}")
+        else:
+            print(f"FAIL baseline {name} ({status}: {detail})")
+
+    if args.baseline:
+        # A test run of the same tree stands in for the unchanged copy. It must hold every test.
+        try:
+            results = run_tests.read_results(args.baseline)
+        except (OSError, ValueError) as error:
+            print(f"FAIL cannot read the unchanged runs in {args.baseline}: {error}")
+            results = {}
+        for name in names:
+            status, seconds, detail = results.get(name, ("fail", 0.0, f"not in {args.baseline}"))
+            settle_baseline(name, status, detail, seconds, f" in {args.baseline}")
+    else:
+        baseline = work / "baseline"
+        copy_tree(source, baseline)
+        with concurrent.futures.ThreadPoolExecutor(max_workers=min(workers, len(names))) as pool:
+            futures = {pool.submit(run_in, tests[name], baseline, jobs, run_tests.RUN_TIMEOUT): name
+                       for name in names}
+            for future in concurrent.futures.as_completed(futures):
+                settle_baseline(futures[future], *future.result())
+
     counts = dict.fromkeys(OUTCOMES, 0)
     counts["not-run"] = len(skipped)
     runnable = [row for row in rows if all(name in timeouts for name in row["tests"])]
@@ -250,30 +255,30 @@ def main():
         if row not in runnable:
             counts["not-run"] += 1
             print(f"{'not-run':<11} {row['id']} {row['file']} {row['test']} fails unchanged")
-    runnable.sort(key=lambda row: all(tests[name]["kind"] != "python" for name in row["tests"]))
+
+    # Rows with a proof behind them go first, because the proof runs after the test, and top-level
+    # scenarios go next since they build longest.
+    runnable.sort(key=lambda row: (waivers.get(row["id"], ("",))[0] != "equivalent",
+                                   all(tests[name]["kind"] != "python" for name in row["tests"])))
+    total_processor = 0.0
     with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
         futures = {pool.submit(run_mutant, row, [tests[name] for name in row["tests"]],
-                               [timeouts[name] for name in row["tests"]], source, work, jobs): row
+                               [timeouts[name] for name in row["tests"]], source, work, jobs,
+                               waivers.get(row["id"]), proofs): row
                    for row in runnable}
         for future in concurrent.futures.as_completed(futures):
             row = futures[future]
-            outcome, detail, seconds = future.result()
-            if outcome == "survived" and row["id"] in waivers:
-                kind, reason = waivers[row["id"]]
-                if kind in ("waived", "known"):
-                    outcome, detail = kind, reason
-                else:
-                    proved, detail = prove.prove(row, proofs, work)
-                    if proved:
-                        outcome = kind
+            outcome, detail, seconds, processor = future.result()
             counts[outcome] += 1
+            total_processor += processor
             print(f"{outcome:<11} {row['id']} {row['file']}:{row['line']} {row['test']} "
-                  f"({seconds:.0f} s) {detail}".rstrip(), flush=True)
+                  f"({seconds:.0f} s, {processor:.0f} s cpu) {detail}".rstrip(), flush=True)
 
     stale = [mutant_id for mutant_id in waivers if mutant_id not in {row["id"] for row in rows}]
     if stale and not args.ids:
         problems.append(f"waivers for rows not in the table: {', '.join(stale)}")
     print(", ".join(f"{count} {outcome}" for outcome, count in counts.items()))
+    print(f"processor time {total_processor:.0f} s in the mutant rows")
     for problem in problems:
         print(f"FAIL mutants: {problem}")
     # A known survivor is reported and listed as a known issue, but does not fail the run, like a
