@@ -48,11 +48,11 @@ test:
 # Line and branch coverage of every test, per build. Failing tests are counted by make test, so
 # the coverage run goes on past them.
 coverage:
-	@rm -rf $(BUILD_DIR)/coverage/data
+	@rm -rf $(BUILD_DIR)/coverage/data $(BUILD_DIR)/coverage/results.tsv
 	@mkdir -p $(BUILD_DIR)/coverage
 	@echo "coverage run of every test, log in $(BUILD_DIR)/coverage/tests.log"
 	@$(PYTHON) dv/run_tests.py -j $(NPROC) --coverage $(BUILD_DIR)/coverage/data $(TEST_ARGS) \
-	  > $(BUILD_DIR)/coverage/tests.log || true
+	  --results $(BUILD_DIR)/coverage/results.tsv > $(BUILD_DIR)/coverage/tests.log || true
 	@tail -n 1 $(BUILD_DIR)/coverage/tests.log
 	$(PYTHON) dv/coverage/report.py --data $(BUILD_DIR)/coverage/data \
 	  --logs $(BUILD_DIR)/coverage/test --out $(BUILD_DIR)/coverage
