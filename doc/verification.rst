@@ -823,3 +823,42 @@ other side of the apply marker, which the interface document allows. The root is
 mutant. ``dv/mutants/prove.py`` with ``apply_published_r`` and ``apply_published_nxt`` left unmatched fails
 on W and on the emitted item, as a shift by one decision must. M018 therefore stays known until the
 specification bounds the marker.
+
+Continuous integration
+----------------------
+
+``.ci/run`` is what CI runs on a clean clone. It checks that the EDA tools are on the path, installs the
+Python packages the model needs, runs ``make lint elab formal coverage mutants`` and the tests, and ends
+with the summary line of ``dv/run_tests.py`` (``N passed, N failed``), in which every make target counts as
+one check next to the tests. Each step prints its wall and processor time when it ends, so that a slow
+step shows up even on a busy machine.
+
+The coverage run is also the test run. ``make coverage`` builds every model once with line coverage,
+runs every test of ``dv/tests.txt`` on it and writes each outcome to ``build/coverage/results.tsv``. The
+test step of ``.ci/run`` then counts these outcomes (``dv/run_tests.py --replay``) rather than building
+and running every test again without coverage. A test with no outcome in the file fails, and so does a
+missing file. The coverage counters do not change what the model does, and Verilator 5.052 draws the
+random initial value of every variable from the seed and a hash of the variable's own scope, so a test
+starts from the same state in both builds. Outside CI, ``make test`` builds without coverage.
+
+Lint, elab and formal use one core per task, so ``.ci/run`` starts them in the background beside the
+coverage run and prints their output once they end. ``make mutants`` runs last and takes the runs of the
+unchanged tree from the coverage run (``--baseline``), which tested the same sources. A test that did not
+pass there leaves its rows not-run, which fails the target, and its run time there sets the time-out
+of its mutants.
+
+Within one run of ``dv/run_tests.py``, every model is built once and every test starts as soon as its
+model is ready:
+
+- Unit tests with the same top and file list differ only in their plusargs and share one build. The
+  four ``formal_sim`` runs with the plain file list are the only such group today.
+- The top-level scenarios share the testbench of their build, which is built before any scenario runs.
+  The large testbench takes longest and starts first, then the small one, then the unit testbenches
+  from the largest file list down.
+
+In ``make mutants``, the rows that are settled by an equivalence proof run first, and each proof runs
+in the worker of its row, beside the other rows. This matters because the M019 proof alone takes about
+550 s.
+
+Nothing is cached between runs. A clean clone starts with no build folders, so every model is built and
+every proof is run from the sources of the run.
