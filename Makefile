@@ -16,7 +16,8 @@ CC ?= cc
 LINT_WAIVERS ?= rtl/lint_waivers.vlt
 FORMAL_DIR ?= formal
 FORMAL_JOBS ?= 4
-FORMAL_TIMEOUT ?= 900
+# Proofs share the machine with the coverage run in CI, so a task gets an hour of wall time
+FORMAL_TIMEOUT ?= 3600
 MODEL_DIR ?= dv/murphi
 TEST_ARGS ?=
 MUTANT_ARGS ?=

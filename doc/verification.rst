@@ -860,5 +860,44 @@ In ``make mutants``, the rows that are settled by an equivalence proof run first
 in the worker of its row, beside the other rows. This matters because the M019 proof alone takes about
 550 s.
 
+Because the steps share the machine, a formal task and the build of a top-level testbench ahead of its
+scenarios may each take an hour of wall time. One that runs longer fails, like any other time-out.
+
 Nothing is cached between runs. A clean clone starts with no build folders, so every model is built and
 every proof is run from the sources of the run.
+
+The runner prints the wall and processor time of every build, and ``build/coverage/results.tsv`` keeps
+them with the outcome of every test. The heaviest builds of ``make coverage`` on the current tree, on a
+machine with a load of about 40, were these:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 20 20
+
+   * - Build (with coverage)
+     - Processor time
+     - Wall time
+   * - Top-level testbench, large build
+     - not measured
+     - over 1800 s
+   * - Top-level testbench, small build
+     - 337 s
+     - 623 s
+   * - ``tb_cbd_sorter``
+     - 330 s
+     - 615 s
+   * - ``tb_cbd_merge``
+     - 167 s
+     - 334 s
+   * - ``tb_cbd_conservation``, its two file lists
+     - 145 s and 148 s
+     - 278 s and 288 s
+   * - The other 14 unit testbenches together
+     - 762 s
+     -
+   * - Every test run (74)
+     - 416 s
+     -
+
+The large testbench ran past the 1800 s limit of that run, which is why the limit is now an hour, so
+its own processor time is not known yet.

@@ -17,6 +17,9 @@ BUILD_TIMEOUT = 900
 RUN_TIMEOUT = 600
 # A scenario script builds the top-level testbench inside its own run when it is out of date
 SCRIPT_BUILD_TIMEOUT = 1800
+# The large top-level testbench with coverage ran past 1800 s on a loaded machine, so a build
+# ahead of the scenarios gets an hour. A hung build still fails.
+TOP_BUILD_TIMEOUT = 3600
 DEFAULT_SEED = 1
 TOP_RUNNER = "dv/model/run_top.py"
 
@@ -125,6 +128,7 @@ def build_scenario(root, build, frame_len_min, log, jobs, coverage=False):
     before every run and rebuilds it when it is older than its sources.
     """
     script = ("import sys; sys.path.insert(0, 'dv/model'); import run_top; "
+              f"run_top.BUILD_TIMEOUT = {TOP_BUILD_TIMEOUT}; "
               f"problem = run_top.build('prebuild', '{build}', {frame_len_min!r}); "
               "print(problem or 'built'); sys.exit(1 if problem else 0)")
     env = dict(os.environ, CBD_BUILD_JOBS=str(jobs))
@@ -133,7 +137,7 @@ def build_scenario(root, build, frame_len_min, log, jobs, coverage=False):
         # The runner only looks at whether the variable is set when it builds.
         env["CBD_COVERAGE_FILE"] = str(log.with_suffix(".dat"))
     log.parent.mkdir(parents=True, exist_ok=True)
-    returncode = run_logged([sys.executable, "-c", script], log, root, SCRIPT_BUILD_TIMEOUT, env)
+    returncode = run_logged([sys.executable, "-c", script], log, root, TOP_BUILD_TIMEOUT + 60, env)
     if returncode is None:
         return "build-error", "build timed out"
     if returncode != 0:
