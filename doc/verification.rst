@@ -899,5 +899,5 @@ machine with a load of about 40, were these:
      - 416 s
      -
 
-The large testbench ran past the 1800 s limit of that run, which is why the limit is now an hour, so
-its own processor time is not known yet.
+The large testbench was stopped at the 1800 s limit that run still had, so its processor time is not
+known.
