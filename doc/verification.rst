@@ -901,3 +901,7 @@ machine with a load of about 40, were these:
 
 The large testbench was stopped at the 1800 s limit that run still had, so its processor time is not
 known.
+
+In the same CI run, ``make mutants`` used 4,999 s of processor time over its 30 rows. The M019 row, its
+``sorter`` build and test and then its proof, used 863 s of it and set the wall time of the step
+(1,532 s), so a row with a proof behind it must start first.
