@@ -895,7 +895,7 @@ machine with a load of about 40, were these:
    * - The other 14 unit testbenches together
      - 762 s
      -
-   * - Every test run (74)
+   * - The runs of the 64 tests whose model was built
      - 416 s
      -
 
