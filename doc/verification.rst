@@ -878,8 +878,8 @@ machine with a load of about 40, were these:
      - Processor time
      - Wall time
    * - Top-level testbench, large build
-     - not measured
-     - over 1800 s
+     - 1,930 s
+     - 1,574 s
    * - Top-level testbench, small build
      - 337 s
      - 623 s
@@ -899,8 +899,8 @@ machine with a load of about 40, were these:
      - 416 s
      -
 
-The large testbench was stopped at the 1800 s limit that run still had, so its processor time is not
-known.
+The large testbench was stopped in that run at the 1800 s limit it still had, so its row comes from a
+build of its own with two jobs on the same machine.
 
 In the same CI run, ``make mutants`` used 4,999 s of processor time over its 30 rows. The M019 row, its
 ``sorter`` build and test and then its proof, used 863 s of it and set the wall time of the step
