@@ -891,13 +891,9 @@ with the summary line of ``dv/run_tests.py`` (``N passed, N failed``), in which 
 one check next to the tests. Each step prints its wall and processor time when it ends, so that a slow
 step shows up even on a busy machine.
 
-The coverage run is also the test run. ``make coverage`` builds every model once with line coverage,
-runs every test of ``dv/tests.txt`` on it and writes each outcome to ``build/coverage/results.tsv``. The
-test step of ``.ci/run`` then counts these outcomes (``dv/run_tests.py --replay``) rather than building
-and running every test again without coverage. A test with no outcome in the file fails, and so does a
-missing file. The coverage counters do not change what the model does, and Verilator 5.052 draws the
-random initial value of every variable from the seed and a hash of the variable's own scope, so a test
-starts from the same state in both builds. Outside CI, ``make test`` builds without coverage.
+``make coverage`` builds every model once with line coverage, runs every test of ``dv/tests.txt`` on it
+and writes each outcome to ``build/coverage/results.tsv``. The test step of ``.ci/run`` then builds and
+runs every test again without coverage, so a fault that shows only in the plain build is still seen.
 
 Lint, elab and formal use one core per task, so ``.ci/run`` starts them in the background beside the
 coverage run and prints their output once they end. ``make mutants`` runs last and takes the runs of the
