@@ -274,8 +274,12 @@ distance. Its link then holds back the rest of its words, and its FIFO can overf
 At a stop, each link's leaf signals the end of its stream once the link's FIFO and the leaf are empty. The
 end of a stream sorts after every key and carries the stop bound, which is the stop time plus the close
 delay plus one time unit. A single waiting in its leaf for being too far ahead stops waiting once the last
-frame is set, and is counted as described under start and stop. When every stream has ended, the root
-raises W to the stop bound and the last frame closes, so the merge holds nothing when the run ends.
+frame is set, and the merge counts it by its own time, which gives ``range`` in the last frame. This
+relies on such a single lying after the stop time, which holds by a wide margin. The single is at least
+2^23 ticks ahead of W, and W trails local time by at most ``LATENESS`` + ``SILENT_TIMEOUT`` + 8 ticks
+(1,114,118 ticks at the largest register values) plus the time the merge and the sorter take to work off
+a backlog. When every stream has ended, the root raises W to the stop bound and the last frame closes, so
+the merge holds nothing when the run ends.
 
 Release bound
 ~~~~~~~~~~~~~

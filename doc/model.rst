@@ -126,7 +126,10 @@ ticks and far below the 2^24 ticks of the window. So a single that waits for bei
 lies after the stop time. The watermark model keeps that order (``CLAMP`` 3 against a lag of at most 3
 ticks as a leaf sees it) and checks it. The pipeline model cannot, because its pipeline alone delays W by
 several ticks against a ``CLAMP`` of 4. It lets a far single before the stop time wait, as it would while
-running, and the watermark model covers the rule.
+running, and the watermark model covers the rule. The interface specification states the rule with its
+margin, and the merge asserts it at full scale (``a_far_single_after_stop``) in every simulation that
+includes the merge. The rule matters because the root counts such a single by its own time, so one before
+the stop time would be counted ``late`` instead of getting its own outcome.
 
 The close delay is scaled to 0, so the close point of the last frame is the stop time and a single one
 tick after the stop already lies past it.

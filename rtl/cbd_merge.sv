@@ -245,6 +245,28 @@ module cbd_merge
 
   a_no_take_on_start :
   assert property (@(posedge i_clk) i_start |-> o_item_ready == '0);
+
+  // A single sent on at a stop for being too far ahead is counted range by its own time, so it
+  // must lie at or after the stop time. W trails local time by far less than AHEAD_LIMIT, so this
+  // holds at full scale only, not on the narrow time base of the proofs.
+`ifndef CBD_NARROW_TIME
+  for (genvar link = 0; link < NUM_LINKS; link++) begin : g_far_check
+    time_t offer_time;
+    logic  token;
+    logic  below_seen;
+    logic  before_stop;
+
+    assign offer_time = single_time(stream_item[FIRST_LEAF+link].single);
+    assign token = stream_valid[FIRST_LEAF+link] && stop_final_r
+        && stream_item[FIRST_LEAF+link].kind == MERGE_LATE;
+    assign below_seen = time_before(offer_time, wseen_late_r);
+    assign before_stop = time_before(offer_time, stop_units);
+
+    a_far_single_after_stop :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || i_start)
+        token && !below_seen |-> !before_stop);
+  end
+`endif
 `endif
 
 endmodule
