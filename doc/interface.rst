@@ -235,11 +235,16 @@ after a revival its count of behind cycles starts again from zero. For example, 
 word keeps its old bound, which is behind, but it lags only if no timely single or heartbeat follows within
 ``SILENT_TIMEOUT`` cycles.
 
-While a link is lagging, its leaf offers the silent bound whenever it holds no word of that link, as a
-silent leaf does. The link's words are still taken and checked as usual. Its singles that reach the merge
-at or above the published W are released, and those below it are counted ``late`` in the frame of their
-own time. While the other links keep W within ``LATENESS`` + 8 ticks of local time, a link that lags by
-more than that has all of its singles counted ``late``.
+While a link is lagging, its leaf offers the silent bound whenever the leaf itself holds no word of that
+link, as a silent leaf does. Unlike silence, this does not wait for the link FIFO to empty, so the bound
+can pass a single that is still in the FIFO. The link's words are still taken and checked as usual. Its
+singles that reach the merge at or above the published W are released, and those below it, including
+one that the silent bound passed, are counted ``late`` in the frame of their own time. No single is lost
+or released out of order by this, because the leaf judges every single against W when it takes it and
+the root counts a single below W as ``late``. A word that ends lagging is never passed, because lagging
+ends within 8 cycles of the take and the silent bound stays 8 ticks below local time minus ``LATENESS``.
+While the other links keep W within ``LATENESS`` + 8 ticks of local time, a link that lags by more than
+that has all of its singles counted ``late``.
 
 Lagging does not add silent ticks. A lagging link counts silent ticks by the rule of busy ticks, and its
 losses show as its late singles.

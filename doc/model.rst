@@ -281,7 +281,11 @@ The specification left these points open. The models take them as follows, and t
 * The silent flag is cleared in the cycle a word is accepted. The leaf must never offer the silent bound in
   a cycle after a word was accepted, even if that word has not yet reached the FIFO read port, or the bound
   can overtake the word.
-* A lagging leaf offers the silent bound only when the link's FIFO and the leaf are both empty.
+* A lagging leaf offers the silent bound only when the link's FIFO and the leaf are both empty. The RTL
+  does not follow this one. Its leaf sees only the word the ingress presents, so it offers the silent
+  bound as soon as the leaf is empty. The bound can then pass a single still in the FIFO, which the leaf
+  or the root counts ``late``, as the specification says for lagging links. Nothing is lost or
+  reordered, and the ``lagging near`` phase of the merge unit test drives exactly this case.
 * A late token never raises W. The root checks that its key is not above the published W.
 * In the last frame a bound past the close point is dropped and leaves W alone.
 

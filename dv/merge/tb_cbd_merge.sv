@@ -43,6 +43,7 @@ module tb_cbd_merge;
   localparam int MODE_QUIET = 1;
   localparam int MODE_SILENT = 2;
   localparam int MODE_LAGGING = 3;
+  localparam int MODE_LAGGING_NEAR = 4;
 
   // Last frame after a stop, as the accountant shows it
   localparam tick_t LAST_RELEASE_MARGIN = tick_t'(CLOSE_DELAY >> SUBTICK_W) + tick_t'(2);
@@ -191,6 +192,7 @@ module tb_cbd_merge;
   // Traffic settings of the running phase
   logic       traffic_on = 1'b0;
   int         single_permille = 0;
+  int         near_permille = 150;
   int         ready_percent = 100;
   int         quiet_per_million = 0;
   int         revive_per_million = 0;
@@ -585,6 +587,13 @@ module tb_cbd_merge;
           MODE_QUIET: begin
             if (link_queue[link].size() == 0) link_mode[link] = MODE_SILENT;
           end
+          MODE_LAGGING_NEAR: begin
+            if ($urandom_range(0, 999) < near_permille) begin
+              automatic tick_t behind = now - tick_t'(lateness) - tick_t'($urandom_range(0, 24));
+              push_single(link, later_of(link_last[link], to_units(behind)
+                                         + TIME_W'($urandom_range(0, 127))), 1'b0);
+            end
+          end
           MODE_LAGGING: begin
             automatic time_t old = later_of(link_last[link],
                                             to_units(now - tick_t'(3 * int'(lateness))));
@@ -630,7 +639,7 @@ module tb_cbd_merge;
       item_valid[link] <= link_queue[link].size() != 0;
       item[link]       <= link_queue[link].size() != 0 ? link_queue[link][0] : '0;
       silent[link]     <= (link_mode[link] == MODE_SILENT && link_queue[link].size() == 0)
-          || link_mode[link] == MODE_LAGGING;
+          || link_mode[link] == MODE_LAGGING || link_mode[link] == MODE_LAGGING_NEAR;
     end
 
     rst_n       <= !reset_model;
@@ -1042,6 +1051,47 @@ module tb_cbd_merge;
     drain("lagging");
   endtask
 
+  // Words of a lagging link that reach its leaf while the leaf is empty and offers the silent
+  // bound, as when the link FIFO still holds words. Stamped around that bound, some are passed by
+  // it and counted late, the others are released, and the scoreboard sees each exactly once.
+  localparam int NEAR_LINK = 2;
+  int unsigned near_passed = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && dut.g_leaf[NEAR_LINK].u_leaf.push && dut.g_leaf[NEAR_LINK].u_leaf.idle_silent
+        && time_before(item[NEAR_LINK].single.timestamp, dut.g_leaf[NEAR_LINK].u_leaf.feed_time)) begin
+      near_passed++;
+    end
+  end
+
+  task automatic lagging_near_phase();
+    int unsigned late_before;
+    int unsigned released_before;
+    int unsigned passed_before;
+    quiet_traffic();
+    begin_run(tick_t'(49'hB_0000), tick_t'(49'hB_0040), 1 << 30, 90);
+    single_permille = 12;
+    heartbeats_on = 1'b1;
+    traffic_on = 1'b1;
+    wait_cycles(1000);
+    late_before = late_per_link[NEAR_LINK];
+    released_before = released_per_link[NEAR_LINK];
+    passed_before = near_passed;
+    link_mode[NEAR_LINK] = MODE_LAGGING_NEAR;
+    wait_cycles(4000);
+    link_mode[NEAR_LINK] = MODE_ACTIVE;
+    wait_cycles(500);
+    $display("merge: lagging link near its silent bound, %0d passed in the leaf, %0d late, %0d released",
+             near_passed - passed_before, late_per_link[NEAR_LINK] - late_before,
+             released_per_link[NEAR_LINK] - released_before);
+    if (near_passed - passed_before < 20) fail("few singles reached the leaf under its silent bound");
+    if (late_per_link[NEAR_LINK] - late_before < 20) fail("few singles of the lagging link were late");
+    if (released_per_link[NEAR_LINK] - released_before < 20) begin
+      fail("few singles of the lagging link were released");
+    end
+    drain("lagging near");
+  endtask
+
   // Singles stamped after the stop time: one before the close point, one past it and one too far
   // ahead for its leaf. Every one is counted before the last close marker, and a second run
   // starts clean.
@@ -1321,6 +1371,7 @@ module tb_cbd_merge;
     if (!wrap_seen) fail("W did not cross the 56-bit wrap");
     reset_phase();
     lagging_phase();
+    lagging_near_phase();
     stop_phase();
 
     // Poisson-like load near 8 Mcps per link, output always ready
