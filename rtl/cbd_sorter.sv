@@ -75,6 +75,11 @@ module cbd_sorter
   logic                                  probe_strict;
   clock_t                                due_clock;
   era_t                                  due_era;
+  logic                                  pre_latch;
+  logic                                  delayed_latch;
+  clock_t                                delayed_latch_clock;
+  era_t                                  delayed_latch_era;
+  logic                                  full_checked_r;
   logic                                  prompt_open_due;
   logic                                  delayed_open_due;
 
@@ -356,8 +361,25 @@ module cbd_sorter
     end
   end
 
+  // A single can carry W far past the item before it, as the last single before a stop does,
+  // and then pulls in many delayed windows at once. Each window coming in first makes the open
+  // ones that end before its own start due, as they are no longer open by then. A move into a
+  // full buffer waits one cycle for that, so only a buffer full of open windows skips.
+  assign pre_latch           = w_valid_r && head_due[0] && !latch;
+  assign delayed_latch       = latch || pre_latch;
+  assign delayed_latch_clock = latch ? w_item_r.clock_wmark : head[0].start;
+  assign delayed_latch_era   = latch ? w_item_r.era_wmark : head[0].era;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_start) begin
+      full_checked_r <= 1'b0;
+    end else begin
+      full_checked_r <= pre_latch && d_full && !move;
+    end
+  end
+
   // One delay line entry moves per cycle, and the item waits while more are due.
-  assign delayed_wait = d_full && d_closing;
+  assign delayed_wait = d_full && (d_closing || !full_checked_r);
   assign move         = w_valid_r && head_due[0] && !delayed_wait;
   assign move_skip    = move && d_full;
   assign move_in      = move && !d_full;
@@ -455,9 +477,9 @@ module cbd_sorter
       .i_join_clock    (w_item_r.clock_single),
       .i_join_era      (w_item_r.era_single),
       .i_join_accept   (w_accept_row_r),
-      .i_latch         (latch),
-      .i_latch_clock   (w_item_r.clock_wmark),
-      .i_latch_era     (w_item_r.era_wmark),
+      .i_latch         (delayed_latch),
+      .i_latch_clock   (delayed_latch_clock),
+      .i_latch_era     (delayed_latch_era),
       .i_hold          (!close_room),
       .i_keep          (delayed_keep),
       .o_full          (d_full),

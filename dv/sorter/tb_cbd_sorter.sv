@@ -360,9 +360,11 @@ module tb_cbd_sorter;
       close_delayed(bound);
     endfunction
 
+    // A window that ends before the next one starts is no longer open when that one is due
     function void move(longint unsigned standing);
       Member m;
       m = line.pop_front();
+      close_delayed(m.start);
       if (delayed.size() == WINDOW_DEPTH) begin
         add_event(2, CNT_DELAY_SKIP, m.s);
       end else begin
@@ -962,6 +964,20 @@ module tb_cbd_sorter;
     run_case(0);
   endtask
 
+  // A single far past a full delay line pulls in more delayed windows than the buffer holds,
+  // as the last single before a stop can. None of them overlaps the next, so none is skipped.
+  task automatic case_far_single();
+    longint unsigned t;
+    stim = new("far_single", plain_settings(200, 20000, POLICY_DISCARD), ORIGIN, 57);
+    t = ORIGIN;
+    for (int index = 0; index < WINDOW_DEPTH + 16; index++) begin
+      stim.single(t + longint'(index * 300), index % NUM_LINKS);
+    end
+    stim.single(t + 40000, 2);
+    stim.finish();
+    run_case(0);
+  endtask
+
   task automatic case_line_full();
     longint unsigned t;
     stim = new("line_full", plain_settings(100, 30000, POLICY_DISCARD), ORIGIN, 51);
@@ -1304,6 +1320,7 @@ module tb_cbd_sorter;
     case_window_full();
     case_delayed_full();
     case_delayed_wait();
+    case_far_single();
     case_line_full();
     case_delay_decrease();
     case_all_pairs_16ns();
