@@ -80,6 +80,10 @@ module cbd_sorter
   clock_t                                delayed_latch_clock;
   era_t                                  delayed_latch_era;
   logic                                  full_checked_r;
+  logic                                  prompt_latch;
+  clock_t                                prompt_latch_clock;
+  era_t                                  prompt_latch_era;
+  logic                                  prompt_checked_r;
   logic                                  prompt_open_due;
   logic                                  delayed_open_due;
 
@@ -386,7 +390,21 @@ module cbd_sorter
   assign settled      = head_known[0] &&
                         !(head_due[0] && (delayed_wait || !head_known[1] || head_due[1]));
 
-  assign prompt_wait = p_full && p_closing;
+  // The same for a single arriving at a full prompt buffer. Windows that end before its time are
+  // no longer open, so it waits one cycle for them to turn due and then for their closes.
+  assign prompt_latch       = latch || (w_valid_r && joins);
+  assign prompt_latch_clock = latch ? w_item_r.clock_wmark : w_item_r.clock_single;
+  assign prompt_latch_era   = latch ? w_item_r.era_wmark : w_item_r.era_single;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_start) begin
+      prompt_checked_r <= 1'b0;
+    end else begin
+      prompt_checked_r <= w_valid_r && joins && p_full && !final_join;
+    end
+  end
+
+  assign prompt_wait = p_full && (p_closing || !prompt_checked_r);
   assign window_full = p_full;
   assign join_ready  = !prompt_wait && !p_saturated && !d_saturated && !stats_busy && !move_skip;
 
@@ -427,9 +445,9 @@ module cbd_sorter
       .i_join_clock    (w_item_r.clock_single),
       .i_join_era      (w_item_r.era_single),
       .i_join_accept   (w_accept_row_r),
-      .i_latch         (latch),
-      .i_latch_clock   (w_item_r.clock_wmark),
-      .i_latch_era     (w_item_r.era_wmark),
+      .i_latch         (prompt_latch),
+      .i_latch_clock   (prompt_latch_clock),
+      .i_latch_era     (prompt_latch_era),
       .i_hold          (!close_room),
       .i_keep          (prompt_keep),
       .o_full          (p_full),

@@ -435,6 +435,8 @@ module tb_cbd_sorter;
       end
 
       while (line.size() != 0 && line[0].start <= x.t) move(previous);
+      // Prompt windows that end before x are no longer open when it arrives
+      while (prompt.size() != 0 && due(prompt[0], x.t)) close(prompt.pop_front(), 1'b1);
       take(x);
 
       if (prompt.size() == WINDOW_DEPTH) begin
@@ -978,6 +980,20 @@ module tb_cbd_sorter;
     run_case(0);
   endtask
 
+  // The oldest window of a full prompt buffer ends one unit before the next arrival, with no
+  // watermark between them, so the arrival waits for that close instead of getting window_full
+  task automatic case_prompt_edge();
+    longint unsigned t;
+    stim = new("prompt_edge", plain_settings(128, 2000, POLICY_DISCARD), ORIGIN, 59);
+    t = ORIGIN;
+    for (int index = 0; index < WINDOW_DEPTH; index++) begin
+      stim.single(t + longint'(index), index % NUM_LINKS);
+    end
+    stim.single(t + 129, 1);
+    stim.finish();
+    run_case(0);
+  endtask
+
   task automatic case_line_full();
     longint unsigned t;
     stim = new("line_full", plain_settings(100, 30000, POLICY_DISCARD), ORIGIN, 51);
@@ -1321,6 +1337,7 @@ module tb_cbd_sorter;
     case_delayed_full();
     case_delayed_wait();
     case_far_single();
+    case_prompt_edge();
     case_line_full();
     case_delay_decrease();
     case_all_pairs_16ns();
