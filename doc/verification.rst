@@ -78,13 +78,18 @@ cycle and ``S`` is ``FRAME_START`` of the current run, with ``u=`` adding time u
        unqualified fillers so that each arrival comes as many stream items after the previous one as
        that one formed pairs, plus ``lead``
    * - ``expect lossless|latency|run_total|accept_first|busy_exact|cover <counter>``,
-       ``expect reset_outstanding <cycle>``, ``expect timeout <s>``, ``episode``
+       ``expect frame_loss|bus_frame_loss``, ``expect reset_outstanding <cycle>``,
+       ``expect timeout <s>``, ``episode``
      - Directives for the checker, passed on as ``#@`` comment lines
 
 The testbench ignores ``#@`` lines and copies them to the sent stimulus. The checker reads them:
 ``lossless`` requires every record and no loss counter, ``latency`` bounds the largest decision latency
 in the checker as well, ``cover`` requires a counter to be nonzero in some frame, ``episode`` marks a
-blocked-merge burst and ``expect`` gives a masked read value. A register write may carry the write
+blocked-merge burst and ``expect`` gives a masked read value. ``frame_loss`` lets frames lose records
+for a full frame ring, and then each header's lost count and ``FRAME_RECORDS_LOST`` must match the
+records missing from the frames found. ``bus_frame_loss`` lets a bus error cut frames, and then each
+run whose last frame is complete must balance its pairs and missing frame records against the records
+found and counted lost. A register write may carry the write
 strobe as a seventh field (``reg <cycle> W <addr> <data> <response> <wstrb>``). Only ``regs_strobe``
 uses it. Two kinds of stimulus line exist only for the testbench, and the sent stimulus drops them.
 
@@ -343,9 +348,11 @@ A word is taken in the cycle the testbench saw its handshake, and since TREADY r
 start takes effect, the first word taken in a run also bounds when frames 0 and 1 opened. The stop
 time is read from the length of the truncated frame and must lie within the bracket of the stop write, and
 the decay factor of that frame is checked for the length found. A blocked link keeps more singles than its
-64 FIFO entries, because the merge holds a few more, and the specification does not give that number, so
-the first burst of ``overflow`` fixes it (64 to 96 accepted) and the later bursts must drop exactly the
-singles beyond it.
+64 FIFO entries, because the merge holds a few more words, and how many of them are singles depends on
+the heartbeats held with them. The specification does not give that number, so the checker decides each
+burst single by the FIFO occupancy the testbench saw when the single was written. The cycles from taking
+a single to writing it are fitted once, from the drops of the first burst (0 to 16), and every later
+burst must then drop exactly the singles that find the FIFO full.
 
 What is checked
 ---------------
@@ -394,6 +401,10 @@ What is checked
        other port takes a transfer in reset
    * - Records lost (buffer, ring, bus)
      - Zero with ``lossless``, otherwise by conservation as above
+   * - Interrupt
+     - Every rise of ``o_irq`` falls where an enabled ``IRQ_STATUS`` bit may be set. A read that finds
+       an enabled bit set, after one that found none, needs a rise between them. The testbench logs
+       rises only, so a stuck-high ``o_irq`` is found only through the second rule
    * - Decision latency
      - At most ``LATENESS`` + ``DELAY`` (ticks, rounded up) + 64 cycles for every single the testbench
        measures under the premise, in every scenario. With ``latency`` the same for every single whose
@@ -574,10 +585,13 @@ the code. Scenarios avoid the cases where the readings would differ, except wher
 Not checked
 -----------
 
-The order of list-mode records, which the specification leaves free, ``WR_PTR`` and ``RD_PTR`` values during a run, the ``DMA
-idle`` and ``frame closing`` status bits, the interrupt output's edges, a ring write while running with an
-idle DMA, and frames still open when the simulation ends. A stop before ``FRAME_START`` and a stop exactly
-on a boundary have no scenario.
+The order of list-mode records, which the specification leaves free, ``WR_PTR`` and ``RD_PTR`` values during a run
+(they are compared only before the first run and after a change of ring layout, or where the scenario
+gives them), the ``DMA idle`` bit while records may be on their way, the ``frame closing`` status bit,
+the falling edges of the interrupt output, and frames still open when the simulation ends. A stop
+exactly on a boundary has no scenario, because the stop time is only known to within the write bracket.
+The testbench host notices a new ring layout only by a changed base or size, so a scenario that turns a
+ring off and on again moves it, and it changes a layout only between two host visits.
 
 Results
 -------

@@ -70,6 +70,10 @@ IRQ_APPLIED, IRQ_ARM_REFUSED, IRQ_FRAME_WRITTEN, IRQ_DMA_ERROR = 0, 1, 2, 3
 IRQ_FRAME_LOST, IRQ_SYNC_MISMATCH, IRQ_STOPPED = 4, 5, 6
 IRQ_BITS = 7
 
+WORD_ADDRESS = 0xFFFC
+SILENT_TIMEOUT_MIN = 64
+RING_SIZE_MIN = 16
+
 # STATUS bits
 ST_RUNNING, ST_STOPPING, ST_ARMED, ST_DMA_IDLE, ST_DMA_ERROR, ST_CLOSING = range(6)
 
@@ -169,7 +173,7 @@ def register_map(links):
         0x884: Register("FRAMES_WRITTEN", "RO", 0xFFFFFFFF),
     }
     for prefix, base in (("LM", 0x100), ("FR", 0x120)):
-        regs[base] = Register(prefix + "_BASE_LO", "RW", 0xFFFFFFFF)
+        regs[base] = Register(prefix + "_BASE_LO", "RW", 0xFFFFFFF0)
         regs[base + 4] = Register(prefix + "_BASE_HI", "RW", 0xFFFFFFFF)
         regs[base + 8] = Register(prefix + "_SIZE", "RW", 0xFFFFFF)
         regs[base + 12] = Register(prefix + "_RD_PTR", "RW", 0xFFFFFF)
@@ -238,6 +242,7 @@ class Stimulus:
         self.end = None
         self.lossless = False
         self.frame_loss = False
+        self.bus_frame_loss = False
         self.latency = False
         self.episodes = []
         self.covers = []
@@ -319,6 +324,8 @@ class Stimulus:
             self.lossless = True
         elif key == "frame_loss":
             self.frame_loss = True
+        elif key == "bus_frame_loss":
+            self.bus_frame_loss = True
         elif key == "latency":
             self.latency = True
         elif key == "episode":
@@ -502,6 +509,7 @@ class Control:
         self.segments = []
         self.reg_history = defaultdict(list)
         self.unknown_regs = defaultdict(list)
+        self.ring_changes = defaultdict(list)
         self._reset_state(0, 0)
 
     # State
@@ -656,20 +664,23 @@ class Control:
 
     def _access(self, access):
         cycle = access.cycle
-        reg = self.map.get(access.address)
+        address, data = access.address & WORD_ADDRESS, access.data
+        access = replace(access, address=address)
+        reg = self.map.get(address)
         if access.kind == "R":
             self._respond(access, "SLVERR" if reg is None else "OKAY")
             return
         if access.strobe != 0xF or reg is None or reg.access == "RO":
             self._respond(access, "SLVERR")
             return
-        address, data = access.address, access.data
         if reg.access == "SHADOW":
             self._shadow_write(access)
         elif address == 0x010:
             self._control_write(access)
         elif address == 0x014:
             self._command_write(access)
+        elif address == 0x034 and data & reg.mask < SILENT_TIMEOUT_MIN:
+            self._respond(access, "SLVERR")
         elif address == 0x020:
             self._respond(access, "OKAY")
             for bit in range(IRQ_BITS):
@@ -703,6 +714,13 @@ class Control:
             self.errors.append(f"access {access.index} at {cycle}: shadow write while the armed "
                                "bit may be clearing")
 
+    def _largest_since(self, address, cycle):
+        """Largest value a register held from this cycle on."""
+        history = self.reg_history[address]
+        values = [value for when, value in history if when > cycle and value is not None]
+        before = [value for when, value in history if when <= cycle and value is not None]
+        return max(values + before[-1:] + [0])
+
     def _armed_state(self, cycle):
         if self.armed is None:
             return False
@@ -712,17 +730,39 @@ class Control:
 
     def _ring_write(self, access):
         cycle = access.cycle
-        reg = self.map[access.address]
+        address = access.address
+        reg = self.map[address]
+        value = access.data & reg.mask
         quiet = self.running is None and self.stopping is None and not self.stim.mem_errors
         if quiet and self.runs:
             last = self.runs[-1]
+            # A part burst of list-mode records can wait FLUSH_TIMEOUT after the stop
+            flush = self._largest_since(0x03C, last.start)
             if last.segment == self.segment:
-                quiet = last.stop is not None and cycle > last.stop + STOP_DRAIN[1] + RECORD_SETTLE
-        outcome = self._respond(access, "OKAY" if quiet else None)
+                quiet = last.stop is not None and \
+                    cycle > last.stop + STOP_DRAIN[1] + RECORD_SETTLE + flush
+        busy = self.running is not None or (self.stopping is not None
+                                            and cycle < self.stopping.stop_done[0])
+        if address & 0x1F == 0x08 and 0 < value < RING_SIZE_MIN:
+            predicted = "SLVERR"
+        elif busy:
+            predicted = "SLVERR"
+        else:
+            predicted = "OKAY" if quiet else None
+        outcome = self._respond(access, predicted)
         if outcome == "OKAY":
-            self._write_reg(access.address, access.data & reg.mask, cycle)
+            if value != self.regs[address]:
+                # A new layout starts the ring again from slot zero
+                pointers = address & ~0x1F
+                self._write_reg(pointers + 0x0C, 0, cycle)
+                self._write_reg(pointers + 0x10, 0, cycle)
+                self.ring_changes[pointers].append(cycle)
+            self._write_reg(address, value, cycle)
         elif outcome is None:
-            self._unknown(access.address, cycle)
+            self._unknown(address, cycle)
+            pointers = address & ~0x1F
+            self._unknown(pointers + 0x0C, cycle)
+            self._unknown(pointers + 0x10, cycle)
 
     def _control_write(self, access):
         cycle = access.cycle
@@ -829,7 +869,10 @@ class Control:
 
     def _command_write(self, access):
         cycle = access.cycle
-        data = access.data
+        data = access.data & self.map[0x014].mask
+        if bin(data).count("1") > 1:
+            self._respond(access, "SLVERR")
+            return
         outcome = "OKAY"
         if data & COMMAND_TIME_LOAD:
             if self.running or self.stopping:
@@ -936,7 +979,7 @@ class Single:
 class Ingress:
     """Time extension, epoch and order checks, and the FIFO drops of every link of one run."""
 
-    def __init__(self, run, control, words, episodes=(), capacity=None):
+    def __init__(self, run, control, words, episodes=(), capacity=None, full_at=None):
         self.run = run
         self.links = control.links
         self.singles = []
@@ -948,6 +991,7 @@ class Ingress:
         self.first_word = {}
         self.errors = []
         self.episode_singles = defaultdict(list)
+        self.episode_kept = {}
         # TREADY rises one cycle after the start takes effect, so the first word taken dates it
         self.first_taken = min((cycle for cycle, _, _ in words), default=None)
         epoch = {}
@@ -1001,7 +1045,18 @@ class Ingress:
             if episode is not None:
                 held = self.episode_singles[episode]
                 held.append(single)
-                if capacity is not None and len(held) > capacity:
+                if full_at is not None:
+                    # The FIFO occupancy the testbench saw decides, at the fitted write lag
+                    full = full_at(link, cycle)
+                    if full is None:
+                        self.errors.append(f"single on link {link} at cycle {cycle} may or may "
+                                           "not find its FIFO full")
+                    if full:
+                        self.episode_kept.setdefault(episode, len(held) - 1)
+                        self.drops.append(("overflow", link, time, cycle))
+                        continue
+                elif capacity is not None and len(held) > capacity:
+                    self.episode_kept.setdefault(episode, capacity)
                     self.drops.append(("overflow", link, time, cycle))
                     continue
             self.singles.append(single)
@@ -1504,8 +1559,9 @@ class Model:
     leaves truly open are listed in errors, so the scenario gets fixed instead of the check.
     """
 
-    def __init__(self, stim, refused=(), responses=None, capacity=None):
+    def __init__(self, stim, refused=(), responses=None, capacity=None, full_at=None):
         self.stim = stim
+        self.full_at = full_at
         self.refused = set(refused)
         self.capacity = FIFO_DEPTH if capacity is None else capacity
         self.errors = []
@@ -1556,7 +1612,7 @@ class Model:
             self.port[(cycle, link)] = state
             if state or (state is None and (cycle, link) not in self.refused):
                 words.append((cycle, link, value))
-        ingress = Ingress(run, control, words, stim.episodes, self.capacity)
+        ingress = Ingress(run, control, words, stim.episodes, self.capacity, self.full_at)
         lag_end = run.stop if run.stop is not None else max(end, self._segment_end(run))
         ingress.find_lagging(lag_end)
         watermark = Watermark(run, ingress, max(end, self._segment_end(run)))
@@ -1714,6 +1770,8 @@ class Model:
             last = table.index(low * UNITS_PER_TICK)
             if table.index(high * UNITS_PER_TICK) != last:
                 self.errors.append(f"stop at cycle {run.stop} lands on a frame boundary")
+            # A stop before FRAME_START leaves frame 0 as the last frame, empty
+            last = max(last, 0)
         else:
             reach = watermark.high(segment_end) // UNITS_PER_TICK
             times = [single.time for single in result.ingress.singles]
@@ -1729,7 +1787,7 @@ class Model:
             if run.stop is not None and index == last and not run.ended_by_reset:
                 low, high = run.stop_ticks()
                 frame.truncated = True
-                frame.length = (low - start, high - start)
+                frame.length = (max(low - start, 0), max(high - start, 0))
                 frame.closed = (run.stop + WRITE_EFFECT, run.stop + WRITE_EFFECT + 4 * PIPE)
             else:
                 units = table.start(index + 1) * UNITS_PER_TICK + CLOSE_DELAY
@@ -1848,8 +1906,8 @@ class Model:
             held = ingress.episode_singles.get(number, [])
             if not held or not result.run.start <= episode.first <= (result.run.end or POS_INF):
                 continue
-            capacity = self.capacity
-            if len(held) < capacity:
+            capacity = ingress.episode_kept.get(number, self.capacity)
+            if len(held) < capacity or capacity < 1:
                 continue
             full_from = held[capacity - 1].cycle
             place = result.table.index(result.run.local(full_from) * UNITS_PER_TICK)
@@ -1910,7 +1968,7 @@ class Model:
         """('exact', value, mask), ('range', low, high, width) or None when the model cannot say."""
         control = self.control
         cycle = access.cycle
-        address = access.address
+        address = access.address & WORD_ADDRESS
         reg = control.map.get(address)
         if reg is None:
             return None
@@ -1919,15 +1977,23 @@ class Model:
         if address == 0x014:
             return ("exact", 0, 0xFFFFFFFF)
         if address == 0x018:
-            return self._bits(segment["status"][:3], cycle)
+            _, value, mask = self._bits(segment["status"][:3], cycle)
+            if not self.stim.mem_errors:
+                mask |= 1 << ST_DMA_ERROR
+                idle = self._dma_idle(segment, cycle)
+                if idle is not None:
+                    mask |= 1 << ST_DMA_IDLE
+                    value |= idle << ST_DMA_IDLE
+            return ("exact", value, mask)
         if address == 0x020:
             tracks = list(segment["irq"])
             value, mask = self._bits(tracks, cycle)[1:]
             unknown = 0
             if self.stim.mem_errors:
                 unknown |= 1 << IRQ_DMA_ERROR
-            if self.stim.frame_loss:
-                unknown |= 1 << IRQ_FRAME_LOST
+            if self.stim.frame_loss or self.stim.bus_frame_loss:
+                # Whether a frame that lost records counts as written is left open
+                unknown |= 1 << IRQ_FRAME_LOST | 1 << IRQ_FRAME_WRITTEN
             return ("exact", value & ~unknown, mask & ~unknown)
         if address in (0x048, 0x04C):
             low = control.local(cycle)
@@ -1963,21 +2029,57 @@ class Model:
             count = sum(1 for when in seen if when <= cycle)
             return ("exact", min(count, 0xFFFFFFFF), 0xFFFFFFFF)
         if address == 0x880:
-            return None if self.stim.frame_loss else ("exact", 0, 0xFFFFFFFF)
+            if self.stim.frame_loss or self.stim.bus_frame_loss:
+                return None
+            return ("exact", 0, 0xFFFFFFFF)
         if address == 0x884:
             if result is None:
                 return ("exact", 0, 0xFFFFFFFF)
             done = [frame for frame in result.frames if frame.closed[1] + FRAME_DRAIN <= cycle]
             pending = [frame for frame in result.frames
                        if frame.closed[0] <= cycle + WRITE_EFFECT < frame.closed[1] + FRAME_DRAIN]
-            return None if pending or self.stim.frame_loss else ("exact", len(done), 0xFFFFFFFF)
-        if address in (0x110, 0x130, 0x10C, 0x12C):
-            return None
+            if pending or self.stim.frame_loss or self.stim.bus_frame_loss:
+                return None
+            return ("exact", len(done), 0xFFFFFFFF)
+        if address in (0x110, 0x130):
+            return ("exact", 0, 0xFFFFFFFF) if self._ring_untouched(address, cycle) else None
+        if address in (0x10C, 0x12C):
+            if self.stim.host_period and not self._ring_untouched(address + 4, cycle):
+                return None
         # Reading: only the named fields are compared, and LINK_ENABLE and ACCEPT on NUM_LINKS bits.
         value = control.value_at(address, cycle)
         if value is None:
             return None
         return ("exact", value & reg.mask, reg.mask)
+
+    def _runs_in_segment(self, segment, cycle):
+        return [run for run in self.control.runs
+                if segment["cycle"] <= run.start <= cycle
+                and self.control.segment_at(run.start) is segment]
+
+    def _dma_idle(self, segment, cycle):
+        """DMA idle bit where no record can be on its way: before the first start of a segment,
+        and once the last run has stopped and its records have settled."""
+        runs = self._runs_in_segment(segment, cycle)
+        if not runs:
+            return 1
+        last = runs[-1]
+        flush = self.control._largest_since(0x03C, last.start)
+        if last.stop is not None and last.stop_done and \
+                cycle > last.stop_done[1] + RECORD_SETTLE + flush:
+            return 1
+        return None
+
+    def _ring_untouched(self, pointer_address, cycle):
+        """WR_PTR is still zero: no run has started since the segment began or the ring's layout
+        last changed."""
+        segment = self.control.segment_at(cycle)
+        block = pointer_address & ~0x1F
+        since = max([segment["cycle"]] + [when for when in self.control.ring_changes[block]
+                                          if segment["cycle"] <= when <= cycle])
+        if any(since <= when <= cycle for when in self.control.unknown_regs[block + 0x10]):
+            return False
+        return not any(since <= run.start <= cycle for run in self._runs_in_segment(segment, cycle))
 
     @staticmethod
     def _bits(tracks, cycle):

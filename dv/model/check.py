@@ -2,6 +2,7 @@
 """Compare a top testbench run (.out) with the reference model on the same stimulus."""
 
 import argparse
+import bisect
 import sys
 from collections import Counter, defaultdict
 from pathlib import Path
@@ -111,14 +112,20 @@ class Checker:
         self.stim = stim
         self.observed = observed
         self.failures = list(observed.problems)
+        self.short_frames = stim.frame_loss or stim.bus_frame_loss
         self.info = []
         self.busy_compared = Counter()
         self.busy_total = Counter()
         self.matched = self._match_registers()
         responses = {index: entry[4] for index, entry in self.matched.items()}
         refused = {(cycle, link) for cycle, link, _, _ in observed.refused}
-        capacity = self._fit_capacity(refused, responses) if stim.episodes else None
-        self.model = cbd_model.Model(stim, refused=refused, responses=responses, capacity=capacity)
+        capacity = full_at = None
+        if stim.episodes and observed.full_ticks:
+            full_at = self._fit_write_lag(refused, responses)
+        if stim.episodes and full_at is None:
+            capacity = self._fit_capacity(refused, responses)
+        self.model = cbd_model.Model(stim, refused=refused, responses=responses, capacity=capacity,
+                                     full_at=full_at)
         self.failures += [f"model: {error}" for error in self.model.errors]
         self.info += [f"model note: {note}" for note in dict.fromkeys(self.model.notes)]
 
@@ -175,6 +182,8 @@ class Checker:
                     self.failures.append(f"{where}: read 0x{data:08x}, scenario expects "
                                          f"0x{value:08x} under mask 0x{mask:08x}")
             prediction = model.predict_read(access)
+            if prediction is None and access.address & cbd_model.WORD_ADDRESS == 0x880:
+                prediction = self._records_lost_read(access)
             if prediction is None:
                 unchecked += access.expect is None and access.index not in self.stim.masked
                 continue
@@ -208,6 +217,20 @@ class Checker:
         if data != expected:
             return f"read 0x{data:x}, the captured high word is 0x{expected:x}"
         return None
+
+    def _records_lost_read(self, access):
+        """FRAME_RECORDS_LOST once every frame of the run has been written or dropped."""
+        lost = getattr(self, "frame_records_lost", {})
+        result = self.model.run_at(access.cycle)
+        if result is None or lost.get(result.run.number) is None:
+            return None
+        if not result.frames or result.run.stop_done is None:
+            return None
+        settled = max(frame.closed[1] for frame in result.frames) + cbd_model.FRAME_DRAIN + \
+            cbd_model.RECORD_SETTLE
+        if access.cycle <= settled:
+            return None
+        return ("exact", min(lost[result.run.number], 0xFFFFFFFF), 0xFFFFFFFF)
 
     # Link ports
 
@@ -243,6 +266,51 @@ class Checker:
         return self.model.control.port_state(cycle, link)
 
     # Overflow capacity
+
+    def _fit_write_lag(self, refused, responses):
+        """Fit the cycles from taking a single to writing it into its FIFO from the first burst,
+        then decide every burst single by the FIFO occupancy the testbench saw at its write.
+
+        How many singles a blocked link keeps beyond its FIFO depends on the words held behind it,
+        heartbeats included, so the occupancy decides and not a fitted count.
+        """
+        spans = {link: sorted(found) for link, found in self.observed.full_spans.items()}
+
+        def full(link, cycle):
+            chosen = spans.get(link, [])
+            index = bisect.bisect_right(chosen, (cycle, POS_INF)) - 1
+            return index >= 0 and chosen[index][0] <= cycle <= chosen[index][1]
+
+        model = cbd_model.Model(self.stim, refused=refused, responses=responses, capacity=None)
+        observed = self._observed_frames()
+        for result in model.results:
+            for number, episode in enumerate(self.stim.episodes):
+                held = result.ingress.episode_singles.get(number)
+                if not held:
+                    continue
+                index = result.table.index(held[0].time)
+                frame = result.frames[index] if 0 <= index < len(result.frames) else None
+                key = (frame.index, frame.start & cbd_model.TICK_MASK) if frame else None
+                counts = observed.get(key)
+                if counts is None:
+                    return None
+                dropped = counts.get((episode.link, cbd_model.ITEM["overflow"]), 0)
+                lags = [lag for lag in range(cbd_model.LANE + 1)
+                        if sum(full(episode.link, single.cycle + lag) for single in held)
+                        == dropped]
+                if not lags:
+                    self.failures.append(f"no write lag up to {cbd_model.LANE} cycles gives the "
+                                         f"{dropped} overflow drops of the first burst")
+                    return None
+                self.info.append(f"overflow burst of {len(held)} singles dropped {dropped}, write "
+                                 f"lag {lags[0]} to {lags[-1]} cycles")
+
+                def full_at(link, cycle):
+                    states = {full(link, cycle + lag) for lag in lags}
+                    return states.pop() if len(states) == 1 else None
+
+                return full_at
+        return None
 
     def _fit_capacity(self, refused, responses):
         """Fit the storage behind a blocked link FIFO from the first burst (see the test plan)."""
@@ -308,26 +376,62 @@ class Checker:
                 self.failures.append(f"frame {index} starting at tick {start} is not in the model")
                 continue
             for skipped in expected[position:found]:
-                if skipped.required and not self.stim.frame_loss:
+                if skipped.required and not self.short_frames:
                     self.failures.append(f"frame {skipped.index} of run {skipped.run} is missing")
             position = found + 1
             self.frame_pairs.append((expected[found], records))
             self._compare_frame(expected[found], records)
         for frame in expected[position:]:
-            if frame.required and not self.stim.frame_loss:
+            if frame.required and not self.short_frames:
                 self.failures.append(f"frame {frame.index} of run {frame.run} is missing")
         self.info.append(f"frames compared {len(self.frame_pairs)} of {len(expected)} modelled")
+        if self.stim.frame_loss:
+            self._check_frame_loss(expected)
+
+    def _check_frame_loss(self, expected):
+        """Each header reports the frame records lost since the previous header was written, and
+        FRAME_RECORDS_LOST the records lost since start, both taken from the frames found."""
+        total = cbd_model.frames_record_count(self.stim.links)
+        found = {id(frame): records for frame, records in self.frame_pairs}
+        self.frame_records_lost = {}
+        lost = 0
+        reported = 0
+        run = None
+        for frame in expected:
+            if frame.run != run:
+                # Only the first run starts with nothing lost before its first header
+                run, lost = frame.run, (0 if frame.run == 0 else None)
+                self.frame_records_lost[run] = 0
+            records = found.get(id(frame))
+            if records is not None:
+                header_lost = bits_of(records[0], 123, 92)
+                if lost is not None and header_lost != lost:
+                    self.failures.append(f"run {frame.run} frame {frame.index}: header reports "
+                                         f"{header_lost} frame records lost, {lost} are missing "
+                                         "since the previous header")
+                reported += lost is not None
+                lost = 0
+            missing = total - (len(records) if records is not None else 0)
+            if not frame.required:
+                missing = None
+            if lost is not None:
+                lost = None if missing is None else lost + missing
+            if self.frame_records_lost[run] is not None:
+                self.frame_records_lost[run] = (None if missing is None
+                                                else self.frame_records_lost[run] + missing)
+        self.info.append(f"frame records lost checked in {reported} headers, per run "
+                         f"{self.frame_records_lost}")
 
     def _compare_frame(self, frame, records):
         links = self.stim.links
         total = cbd_model.frames_record_count(links)
         name = f"run {frame.run} frame {frame.index}"
-        if len(records) != total and not self.stim.frame_loss:
+        if len(records) != total and not self.short_frames:
             self.failures.append(f"{name}: {len(records)} records, expected {total}")
         header = records[0]
         if bits_of(header, 84, 84) != int(frame.truncated):
             self.failures.append(f"{name}: truncated flag {bits_of(header, 84, 84)}")
-        if not self.stim.frame_loss and bits_of(header, 123, 92):
+        if not self.short_frames and bits_of(header, 123, 92):
             self.failures.append(f"{name}: header reports {bits_of(header, 123, 92)} lost")
         if bits_of(header, 91, 85) or bits_of(header, 51, 49):
             self.failures.append(f"{name}: header reserved bits set")
@@ -458,6 +562,10 @@ class Checker:
         self.info.append(f"list-mode records found {sum(seen.values())}, formed by the model "
                          f"{sum(everything.values())}, required {sum(required.values())}")
 
+    def _losses(self, records):
+        first = 2 + 19 * self.stim.links
+        return sum(bits_of(value, 39, 0) for value in records[first + 2:first + 5])
+
     def _conservation(self, found):
         links = self.stim.links
         formed = lost = written = 0
@@ -481,7 +589,34 @@ class Checker:
                 formed += frame.formed
                 written += found[id(frame)]
                 lost += losses
-        if self.stim.mem_errors and formed != written + lost:
+        if self.stim.bus_frame_loss and not self.stim.frame_loss:
+            # Frame records cut by a bus error count under lost_bus as well, in some later
+            # frame. A run whose last frame was cut hides the losses filed there, so it is
+            # left out.
+            total = cbd_model.frames_record_count(links)
+            globals_end = 2 + 19 * links + 5
+            lengths = {id(frame): len(records) for frame, records in self.frame_pairs}
+            for result in self.model.results:
+                required = [frame for frame in result.frames if frame.required]
+                if not required:
+                    continue
+                name = f"run {result.run.number}"
+                formed = sum(frame.formed for frame in required)
+                written = sum(found[id(frame)] for frame in required)
+                missing = sum(total - lengths.get(id(frame), 0) for frame in required)
+                counted = [records for frame, records in self.frame_pairs
+                           if frame in required and len(records) >= globals_end]
+                lost = sum(self._losses(records) for records in counted)
+                # Losses filed in a frame whose global counters were cut are not seen
+                exact = len(counted) == len(required)
+                if formed + missing < written + lost or (exact and
+                                                          formed + missing != written + lost):
+                    self.failures.append(f"{name}: {formed} pairs and {missing} frame records "
+                                         f"missing, {written} records found and {lost} counted "
+                                         "lost")
+                self.info.append(f"bus error: {name} {missing} frame records missing, {lost} "
+                                 f"records counted lost, {'exact' if exact else 'at most'}")
+        elif self.stim.mem_errors and formed != written + lost:
             self.failures.append(f"{formed} pairs in complete frames, {written} records found and "
                                  f"{lost} counted lost")
         monitor = self.observed.dma_stall
@@ -606,6 +741,56 @@ class Checker:
             else:
                 self.info.append(f"{name}: {taken} singles taken and counted")
 
+    # Interrupt
+
+    def _irq_possible(self, bit, cycle):
+        """Whether IRQ_STATUS bit may be set and enabled somewhere in the write window before
+        cycle."""
+        control = self.model.control
+        first = cycle - cbd_model.WRITE_EFFECT
+        enables = [control.value_at(0x024, when) for when in (first, cycle)]
+        if all(value is not None and not value >> bit & 1 for value in enables):
+            return False
+        unknown = ((bit == cbd_model.IRQ_DMA_ERROR and self.stim.mem_errors)
+                   or (bit in (cbd_model.IRQ_FRAME_LOST, cbd_model.IRQ_FRAME_WRITTEN)
+                       and self.short_frames))
+        if unknown:
+            return True
+        track = control.segment_at(cycle)["irq"][bit]
+        return any(track.at(when) != 0 for when in range(first, cycle + 1))
+
+    def check_irq(self):
+        """o_irq rises only while an enabled IRQ_STATUS bit may be set, and a read that finds an
+        enabled bit set comes after a rise."""
+        control = self.model.control
+        rises = self.observed.irq_rises
+        for rise in rises:
+            if not any(self._irq_possible(bit, rise) for bit in range(cbd_model.IRQ_BITS)):
+                self.failures.append(f"o_irq rises at {rise} with no enabled IRQ_STATUS bit set")
+        # A read that finds an enabled bit set after one that found none needs a rise between
+        quiet_since = None
+        for access in self.stim.accesses:
+            entry = self.matched.get(access.index)
+            if access.kind != "R" or access.address & cbd_model.WORD_ADDRESS != 0x020:
+                continue
+            if entry is None or entry[4] != "OKAY":
+                continue
+            enables = {control.value_at(0x024, when)
+                       for when in range(access.cycle - 2 * cbd_model.WRITE_EFFECT,
+                                         access.cycle + 1)}
+            if len(enables) != 1 or None in enables:
+                quiet_since = None
+                continue
+            if not entry[3] & enables.pop():
+                quiet_since = access.cycle
+                continue
+            since = -1 if quiet_since is None else quiet_since
+            if not any(since < rise <= access.cycle + cbd_model.WRITE_EFFECT for rise in rises):
+                self.failures.append(f"access {access.index} at {access.cycle}: enabled "
+                                     f"IRQ_STATUS bits 0x{entry[3]:02x} set, o_irq did not rise "
+                                     f"since cycle {since}")
+        self.info.append(f"o_irq rises {len(rises)}")
+
     def check_latency(self):
         if not self.stim.latency:
             return
@@ -620,12 +805,13 @@ class Checker:
 
     def run(self):
         self.check_refusals()
-        self.check_registers()
         self.check_frames()
+        self.check_registers()
         self.check_records()
         self.check_covers()
         self.check_reset()
         self.check_run_totals()
+        self.check_irq()
         self.check_latency()
         if self.observed.cycles is None:
             self.failures.append("no cycles line")
