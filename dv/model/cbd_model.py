@@ -159,7 +159,7 @@ def register_map(links):
         0x020: Register("IRQ_STATUS", "RW1C", 0x7F),
         0x024: Register("IRQ_ENABLE", "RW", 0x7F),
         0x030: Register("LINK_ENABLE", "RW", all_links, all_links),
-        0x034: Register("SILENT_TIMEOUT", "RW", 0xFFFFF, 256),
+        0x034: Register("SILENT_TIMEOUT", "RW", 0xFFFFF, 4096),
         0x038: Register("LATENESS", "RW", 0xFFFF, 1024),
         0x03C: Register("FLUSH_TIMEOUT", "RW", 0xFFFF, 256),
         0x040: Register("TIME_SET_LO", "RW", 0xFFFFFFFF),
