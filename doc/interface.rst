@@ -254,12 +254,29 @@ heartbeat with the same time h every 1,000 cycles. Its bound falls behind once l
 1024 ticks, and 4096 cycles later the link lags. From then on W follows the other links and the silent
 bound (local time minus 1032 ticks), and their singles are released as before.
 
-A link that stops advancing can hold W for up to ``LATENESS`` + ``SILENT_TIMEOUT`` + 8 cycles before it
-lags, and the healthy links must buffer every single they send in that time. Each link holds 70 words
-(64 in its FIFO, 2 in the ingress and 4 in its leaf), so the settings must keep that product well below
-70 at the highest rate. At 8 Mcps a link sends 0.0178 singles per cycle. The defaults (``LATENESS`` 1024,
-``SILENT_TIMEOUT`` 4096) give about 91 singles and overflow healthy links. ``LATENESS`` 1024 with
-``SILENT_TIMEOUT`` 1024 gives about 37 on average, which leaves room for Poisson bursts and heartbeats.
+FIFO budget
+~~~~~~~~~~~
+
+While one link holds W, the healthy links must keep every word they send. A link that stops advancing
+holds W for up to ``LATENESS`` + ``SILENT_TIMEOUT`` + 8 cycles before it lags, and a link that goes quiet
+holds it for up to the same time before it is silent. Each link can keep 70 words (64 in its FIFO, 2 in
+the ingress and 4 in its leaf), and heartbeats take entries as singles do. The settings must keep the
+words a link sends in that time well below 70 at its highest rate, because a single that finds the FIFO
+full is lost as ``overflow``.
+
+As an example, take the rated 8 Mcps per link (0.0178 singles per cycle) with a heartbeat every 64 ticks
+(0.0156 per cycle), and healthy words that arrive at their own time, which is the worst case. The reset
+values (``LATENESS`` 1024, ``SILENT_TIMEOUT`` 4096) hold W for up to 5128 cycles, in which a healthy link
+sends 171 words on average, so the reset values do not meet the budget at the rated load. With
+``SILENT_TIMEOUT`` at 1024 a link sends 68.7 words on average and overflows in about one case in three.
+With ``SILENT_TIMEOUT`` at 256, W is held for at most 1288 cycles, in which a link sends 22.9 singles and
+20.1 heartbeats on average, 43 words in all. Filling the 70 entries then takes 50 singles, 5.6 standard
+deviations above the mean, so software should write ``SILENT_TIMEOUT`` 256 for the rated load.
+
+A short ``SILENT_TIMEOUT`` asks more of the detectors. A link that sends no word for ``SILENT_TIMEOUT``
+cycles counts as silent until its next word revives it. If its last words are still waiting in its FIFO
+once its bound has fallen behind, it lags instead and can lose them as ``late``. Each detector should
+therefore send a heartbeat more often than every ``SILENT_TIMEOUT`` cycles.
 
 Merge order and the watermark
 -----------------------------
