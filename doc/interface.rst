@@ -235,11 +235,16 @@ after a revival its count of behind cycles starts again from zero. For example, 
 word keeps its old bound, which is behind, but it lags only if no timely single or heartbeat follows within
 ``SILENT_TIMEOUT`` cycles.
 
-While a link is lagging, its leaf offers the silent bound whenever it holds no word of that link, as a
-silent leaf does. The link's words are still taken and checked as usual. Its singles that reach the merge
-at or above the published W are released, and those below it are counted ``late`` in the frame of their
-own time. While the other links keep W within ``LATENESS`` + 8 ticks of local time, a link that lags by
-more than that has all of its singles counted ``late``.
+While a link is lagging, its leaf offers the silent bound whenever the leaf itself holds no word of that
+link, as a silent leaf does. Unlike silence, this does not wait for the link FIFO to empty, so the bound
+can pass a single that is still in the FIFO. The link's words are still taken and checked as usual. Its
+singles that reach the merge at or above the published W are released, and those below it, including
+one that the silent bound passed, are counted ``late`` in the frame of their own time. No single is lost
+or released out of order by this, because the leaf judges every single against W when it takes it and
+the root counts a single below W as ``late``. A word that ends lagging is never passed, because lagging
+ends within 8 cycles of the take and the silent bound stays 8 ticks below local time minus ``LATENESS``.
+While the other links keep W within ``LATENESS`` + 8 ticks of local time, a link that lags by more than
+that has all of its singles counted ``late``.
 
 Lagging does not add silent ticks. A lagging link counts silent ticks by the rule of busy ticks, and its
 losses show as its late singles.
@@ -249,12 +254,29 @@ heartbeat with the same time h every 1,000 cycles. Its bound falls behind once l
 1024 ticks, and 4096 cycles later the link lags. From then on W follows the other links and the silent
 bound (local time minus 1032 ticks), and their singles are released as before.
 
-A link that stops advancing can hold W for up to ``LATENESS`` + ``SILENT_TIMEOUT`` + 8 cycles before it
-lags, and the healthy links must buffer every single they send in that time. Each link holds 70 words
-(64 in its FIFO, 2 in the ingress and 4 in its leaf), so the settings must keep that product well below
-70 at the highest rate. At 8 Mcps a link sends 0.0178 singles per cycle. The defaults (``LATENESS`` 1024,
-``SILENT_TIMEOUT`` 4096) give about 91 singles and overflow healthy links. ``LATENESS`` 1024 with
-``SILENT_TIMEOUT`` 1024 gives about 37 on average, which leaves room for Poisson bursts and heartbeats.
+FIFO budget
+~~~~~~~~~~~
+
+While one link holds W, the healthy links must keep every word they send. A link that stops advancing
+holds W for up to ``LATENESS`` + ``SILENT_TIMEOUT`` + 8 cycles before it lags, and a link that goes quiet
+holds it for up to the same time before it is silent. Each link can keep 70 words (64 in its FIFO, 2 in
+the ingress and 4 in its leaf), and heartbeats take entries as singles do. The settings must keep the
+words a link sends in that time well below 70 at its highest rate, because a single that finds the FIFO
+full is lost as ``overflow``.
+
+As an example, take the rated 8 Mcps per link (0.0178 singles per cycle) with a heartbeat every 64 ticks
+(0.0156 per cycle), and healthy words that arrive at their own time, which is the worst case. The reset
+values (``LATENESS`` 1024, ``SILENT_TIMEOUT`` 4096) hold W for up to 5128 cycles, in which a healthy link
+sends 171 words on average, so the reset values do not meet the budget at the rated load. With
+``SILENT_TIMEOUT`` at 1024 a link sends 68.7 words on average and overflows in about one case in three.
+With ``SILENT_TIMEOUT`` at 256, W is held for at most 1288 cycles, in which a link sends 22.9 singles and
+20.1 heartbeats on average, 43 words in all. Filling the 70 entries then takes 50 singles, 5.6 standard
+deviations above the mean, so software should write ``SILENT_TIMEOUT`` 256 for the rated load.
+
+A short ``SILENT_TIMEOUT`` asks more of the detectors. A link that sends no word for ``SILENT_TIMEOUT``
+cycles counts as silent until its next word revives it. If its last words are still waiting in its FIFO
+once its bound has fallen behind, it lags instead and can lose them as ``late``. Each detector should
+therefore send a heartbeat more often than every ``SILENT_TIMEOUT`` cycles.
 
 Merge order and the watermark
 -----------------------------
@@ -274,8 +296,12 @@ distance. Its link then holds back the rest of its words, and its FIFO can overf
 At a stop, each link's leaf signals the end of its stream once the link's FIFO and the leaf are empty. The
 end of a stream sorts after every key and carries the stop bound, which is the stop time plus the close
 delay plus one time unit. A single waiting in its leaf for being too far ahead stops waiting once the last
-frame is set, and is counted as described under start and stop. When every stream has ended, the root
-raises W to the stop bound and the last frame closes, so the merge holds nothing when the run ends.
+frame is set, and the merge counts it by its own time, which gives ``range`` in the last frame. This
+relies on such a single lying after the stop time, which holds by a wide margin. The single is at least
+2^23 ticks ahead of W, and W trails local time by at most ``LATENESS`` + ``SILENT_TIMEOUT`` + 8 ticks
+(1,114,118 ticks at the largest register values) plus the time the merge and the sorter take to work off
+a backlog. When every stream has ended, the root raises W to the stop bound and the last frame closes, so
+the merge holds nothing when the run ends.
 
 Release bound
 ~~~~~~~~~~~~~

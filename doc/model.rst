@@ -126,7 +126,10 @@ ticks and far below the 2^24 ticks of the window. So a single that waits for bei
 lies after the stop time. The watermark model keeps that order (``CLAMP`` 3 against a lag of at most 3
 ticks as a leaf sees it) and checks it. The pipeline model cannot, because its pipeline alone delays W by
 several ticks against a ``CLAMP`` of 4. It lets a far single before the stop time wait, as it would while
-running, and the watermark model covers the rule.
+running, and the watermark model covers the rule. The interface specification states the rule with its
+margin, and the merge asserts it at full scale (``a_far_single_after_stop``) in every simulation that
+includes the merge. The rule matters because the root counts such a single by its own time, so one before
+the stop time would be counted ``late`` instead of getting its own outcome.
 
 The close delay is scaled to 0, so the close point of the last frame is the stop time and a single one
 tick after the stop already lies past it.
@@ -278,7 +281,11 @@ The specification left these points open. The models take them as follows, and t
 * The silent flag is cleared in the cycle a word is accepted. The leaf must never offer the silent bound in
   a cycle after a word was accepted, even if that word has not yet reached the FIFO read port, or the bound
   can overtake the word.
-* A lagging leaf offers the silent bound only when the link's FIFO and the leaf are both empty.
+* A lagging leaf offers the silent bound only when the link's FIFO and the leaf are both empty. The RTL
+  does not follow this one. Its leaf sees only the word the ingress presents, so it offers the silent
+  bound as soon as the leaf is empty. The bound can then pass a single still in the FIFO, which the leaf
+  or the root counts ``late``, as the specification says for lagging links. Nothing is lost or
+  reordered, and the ``lagging near`` phase of the merge unit test drives exactly this case.
 * A late token never raises W. The root checks that its key is not above the published W.
 * In the last frame a bound past the close point is dropped and leaves W alone.
 
