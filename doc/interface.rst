@@ -655,7 +655,7 @@ That is 616 records per frame in the large build and 160 in the small build.
      - Field
    * - header (kind 8)
      - [123:92]
-     - frame records lost since the previous header was written
+     - frame records lost since the previous header of this run was written (0 in the first header of a run)
    * -
      - [84]
      - truncated: the frame ended at a stop
@@ -701,7 +701,8 @@ That is 616 records per frame in the large build and 160 in the small build.
 
 The frame record builder never waits for the host. When the frame ring or its buffer is full, that record
 and the rest of the frame's records are dropped, counted in ``FRAME_RECORDS_LOST``, and reported in the next
-header.
+header. A frame that lost records this way is not counted in ``FRAMES_WRITTEN`` and does not set
+``IRQ_STATUS`` frame written.
 
 Host rings
 ----------
@@ -723,7 +724,9 @@ An error response (``bresp`` other than OKAY) stops the DMA. ``WR_PTR`` stays at
 burst, every record after it (in later bursts, buffered, or arriving while stopped) is dropped and counted
 under ``lost_bus`` in the frame that contains the local time, ``STATUS.DMA_ERROR`` and
 ``IRQ_STATUS.DMA_ERROR`` are set, and the DMA waits until software writes ``COMMAND.DMA_ERROR_CLEAR``. It then
-continues at ``WR_PTR``.
+continues at ``WR_PTR``. Frame records dropped this way count under ``lost_bus`` only,
+not in ``FRAME_RECORDS_LOST`` or a header. ``STATUS`` DMA idle reads 1 during the error once no burst is
+outstanding and no record is waiting.
 
 Registers
 ---------
