@@ -396,7 +396,11 @@ the decay factor of that frame is checked for the length found. A blocked link k
 the heartbeats held with them. The specification does not give that number, so the checker decides each
 burst single by the FIFO occupancy the testbench saw when the single was written. The cycles from taking
 a single to writing it are fitted once, from the drops of the first burst (0 to 16), and every later
-burst must then drop exactly the singles that find the FIFO full.
+burst must then drop exactly the singles that find the FIFO full while the ingress already holds one.
+The ingress keeps one single that finds the FIFO full and writes it at the first free entry, which the
+specification allows as its ingress storage. A single written in the cycle that entry frees finds it
+taken and is kept in turn. We see this in ``stop_ahead_drops``, where the singles come 40 cycles apart
+and the first one after the FIFO fills is kept although no entry frees for over 400 cycles.
 
 What is checked
 ---------------

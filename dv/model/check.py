@@ -281,8 +281,35 @@ class Checker:
             index = bisect.bisect_right(chosen, (cycle, POS_INF)) - 1
             return index >= 0 and chosen[index][0] <= cycle <= chosen[index][1]
 
+        def free_after(link, cycle):
+            while full(link, cycle):
+                chosen = spans[link]
+                cycle = chosen[bisect.bisect_right(chosen, (cycle, POS_INF)) - 1][1] + 1
+            return cycle
+
+        def dropped_at(link, held, lag):
+            # The ingress keeps one single that finds the FIFO full and writes it at the first free
+            # entry. A single written in that same cycle finds the entry taken and waits in turn.
+            dropped = set()
+            release = None
+            for single in held:
+                write = single.cycle + lag
+                if release is not None and write > release:
+                    release = None
+                if release == write:
+                    release = free_after(link, write + 1)
+                elif full(link, write):
+                    if release is None:
+                        release = free_after(link, write)
+                    else:
+                        dropped.add(single.cycle)
+            return dropped
+
         model = cbd_model.Model(self.stim, refused=refused, responses=responses, capacity=None)
         observed = self._observed_frames()
+        bursts = [(episode.link, held) for result in model.results
+                  for number, episode in enumerate(self.stim.episodes)
+                  for held in [result.ingress.episode_singles.get(number)] if held]
         for result in model.results:
             for number, episode in enumerate(self.stim.episodes):
                 held = result.ingress.episode_singles.get(number)
@@ -296,18 +323,22 @@ class Checker:
                     return None
                 dropped = counts.get((episode.link, cbd_model.ITEM["overflow"]), 0)
                 lags = [lag for lag in range(cbd_model.LANE + 1)
-                        if sum(full(episode.link, single.cycle + lag) for single in held)
-                        == dropped]
+                        if len(dropped_at(episode.link, held, lag)) == dropped]
                 if not lags:
                     self.failures.append(f"no write lag up to {cbd_model.LANE} cycles gives the "
                                          f"{dropped} overflow drops of the first burst")
                     return None
                 self.info.append(f"overflow burst of {len(held)} singles dropped {dropped}, write "
                                  f"lag {lags[0]} to {lags[-1]} cycles")
+                verdicts = [{(link, cycle) for link, singles in bursts
+                             for cycle in dropped_at(link, singles, lag)} for lag in lags]
+                sure = set.intersection(*verdicts)
+                either = set.union(*verdicts)
 
                 def full_at(link, cycle):
-                    states = {full(link, cycle + lag) for lag in lags}
-                    return states.pop() if len(states) == 1 else None
+                    if (link, cycle) in sure:
+                        return True
+                    return False if (link, cycle) not in either else None
 
                 return full_at
         return None
