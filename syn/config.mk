@@ -73,10 +73,13 @@ ifeq ($(DESIGN_NAME),cbd_top)
     $(foreach link,$(CBD_LINKS),cbd_link_ingress$$cbd_top.g_link[$(link)].u_ingress)
 endif
 
-# The multiplier of decay is dense in XOR cells: at 40% the router began with 12,417 violations.
+# The multiplier of decay is dense in XOR cells: at 40% the router began with 12,417 violations, and
+# with this density and two sites of padding on each side of every cell with 7,923.
 ifeq ($(DESIGN_NAME),cbd_decay)
   export CORE_UTILIZATION ?= 28
   export PLACE_DENSITY ?= 0.45
+  export CELL_PAD_IN_SITES_GLOBAL_PLACEMENT ?= 2
+  export CELL_PAD_IN_SITES_DETAIL_PLACEMENT ?= 2
 endif
 
 # Floorplan and placement
