@@ -209,7 +209,8 @@ requirements, the plan and the changed specification.
      - With the reset values of ``LATENESS`` and ``SILENT_TIMEOUT`` a lagging link freezes W long enough for
        healthy links at 8 Mcps to overflow.
      - minor
-     - The FIFO budget is stated in the specification. The reset values are unchanged (known issue).
+     - The FIFO budget is stated in the specification with a worked example, which asks software for
+       ``SILENT_TIMEOUT`` 256. The reset values are unchanged (known issue).
      - none
    * - R6
      - A stop before ``FRAME_START`` or exactly on a boundary had no stated last frame.
@@ -238,3 +239,57 @@ requirements, the plan and the changed specification.
      - serious
      - Lagging links, which are treated as silent for W after ``SILENT_TIMEOUT``.
      - ``lagging_link``, ``merge`` unit test, ``make model``
+
+Findings of the directed scenarios and the random sweep
+-------------------------------------------------------
+
+New top-level scenarios written from the specification alone, and a sweep of the random scenarios over new
+seeds and settings (see the verification document), found these. Each failing case is kept as a test.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 30 22
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - V1
+     - A drop filed before the stop in the last frame and stamped at or after the stop time kept its own
+       outcome, where the stop rule asks for ``range``.
+     - serious
+     - Each link holds up to 4 drops stamped ahead of local time until local time passes them, and a stop
+       files the held ones against the stop time. A drop that finds the store full is filed at once
+       (known issue).
+     - ``stop_ahead_drops``, ``ingress`` unit test (held drops before and after the stop, full store)
+   * - V2
+     - A single arriving at a full prompt buffer got ``window_full`` although the oldest windows in it
+       ended before its time.
+     - serious
+     - A single arriving at a full buffer first makes the windows that end before its time due and waits
+       one cycle for them.
+     - ``window_full_burst``, ``sorter`` unit test (prompt edge)
+   * - V3
+     - A single carrying a long W step, as the last one before a stop can, pulled many delay line entries
+       into the delayed buffer at once, and five singles got ``delay_skip`` with the buffer nearly empty.
+     - serious
+     - Each delayed window coming in first makes the open ones that end before its start due, and a move
+       into a full buffer waits one cycle.
+     - ``stop_delay_skip``, ``delay_burst``, ``sorter`` unit test (far single)
+   * - V4
+     - Delayed windows that fall due within one W step are judged by W rather than by their times, so
+       ``delay_skip`` can depend on how W advances.
+     - minor
+     - Not fixed (known issue). It needs a registered per-entry compare in the window stage.
+     - ``window_full_edge``, ``window_full_small`` (known)
+   * - V5
+     - The models had to assume that a single waiting too far ahead at a stop lies after the stop time,
+       and that a lagging leaf may offer its silent bound while its FIFO still holds words.
+     - minor
+     - Both rules are in the specification. The first is asserted in the merge
+       (``a_far_single_after_stop``), the second loses or reorders no single.
+     - ``stop_far_single``, ``merge`` unit test (lagging near)
+   * - V6
+     - MARKER_ROW
+

@@ -301,9 +301,34 @@ shows among the worst paths. No path between units comes close to the worst one.
 exception beyond the reset one described above, and the clock was not relaxed.
 
 Changes since the runs
-~~~~~~~~~~~~~~~~~~~~~
+~~~~~~~~~~~~~~~~~~~~~~
 
-None yet.
+Two units changed after the runs above, and each was synthesized alone again. The whole builds were not.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 46 12 14 14
+
+   * - Run
+     - Change
+     - Cells
+     - Worst slack (ps)
+     - Worst path ends at
+   * - ingress
+     - up to 4 drops stamped ahead of local time are held until local time passes them
+     - 10,439
+     - 816.8
+     - ``o_tready``
+   * - sorter
+     - windows that end before an arriving single or delayed window are made due first
+     - 237,733
+     - 340.9
+     - ``u_records.r1_delayed_r[37]``
+
+The sorter's worst path still starts at ``w_item_r[168]`` and lost 74 ps to the new latch select in
+front of the windows. In the whole builds the same path had 392 ps (large) and 447 ps (small) before
+the change, so both builds should keep some 300 ps, but that has not been run. The merge gained an
+assertion only.
 
 Reading the figures
 -------------------
@@ -458,20 +483,72 @@ which is what the 20 ps margin in ``syn/config.mk`` is for. The worst setup path
 runs from ``i_rst_n`` to ``o_tready``, through the input and output budgets. The layout took 74 minutes, 62 of them in
 detailed routing, on a machine loaded with other jobs.
 
-Decay (large) was stopped in detailed routing after 90 minutes, with 8,378 violations left in the first
-optimization pass, so it counts as failed. It got the 20 ps margin from global routing on, and after global routing its worst slack
-over both corners was 491.7 ps for setup and 20.0 ps for hold, with 21,156 instances.
+Every other layout failed. The table gives the best figures of each, in ps over both corners, and the
+paragraphs below say how each run ended. Decay, ctrl and frame_stats are laid out on RTL that has not
+changed since, and the dma on the RTL of this revision.
 
-Decay was tried twice more, with the sparser floorplan of ``syn/config.mk`` (28% utilization, place
-density 0.45). Global routing had no overflow, and its worst slack over both corners was 566.8 ps for
-setup and 32.7 ps for hold. The first of these runs was killed by the kernel for memory after 60
-minutes of detailed routing, the second was stopped at 40% of the first optimization pass (2,085
-violations) to free memory. Ctrl (large) and frame_stats (reduced, 37,707 cells) were started in the
-same round. Ctrl finished its first detailed routing pass with 6,559 violations and had 3,419 left at
-60% of the second, at 9.7 GB, when both runs were lost with the shell that started them. Neither
-figure is a result. Dma and the reduced merge, acct and sorter have not been laid out. Two layouts
-beside a whole-block synthesis and the test suite did not fit in 23 GB, so ``make pnr`` keeps to one
-at a time.
+.. list-table::
+   :header-rows: 1
+   :widths: 12 9 9 10 16 14 30
+
+   * - Run
+     - Build
+     - Attempts
+     - Cells
+     - Setup, hold
+     - Stage
+     - How the best run ended
+   * - decay
+     - large
+     - 5
+     - 20,918
+     - 519.0, 35.7
+     - global routing
+     - detailed routing stopped at 106 minutes, 7,923 violations after the first pass
+   * - ctrl
+     - large
+     - 2
+     - 28,007
+     - 253.6, 31.1
+     - global routing
+     - CTRL_END
+   * - frame_stats
+     - reduced
+     - 1
+     - 37,707
+     - 115.0, 34.8
+     - global routing
+     - lost in detailed routing with the shell that started it
+   * - dma
+     - large
+     - 1
+     - 33,917
+     - 488.8, -113.7
+     - clock tree
+     - hold repair stopped at the buffer limit after 7,011 buffers
+
+Decay routes with far more violations than its size suggests. It has 20,918 cells in 2,040 um^2, but
+its multiplier needs 228,000 um of wire and 290,000 vias, and most violations are end-of-line keep-outs
+and shorts on M2 and M3. At 40% utilization the first pass of the detailed router ended with 12,417
+violations. At 28% utilization and place density 0.45 global routing had no overflow, but two runs
+were lost for memory in the first pass. The last run added two sites of padding on each side of every
+cell, which brought the first pass down to 7,923 violations and the second to 6,389 at 30% of its way.
+It was stopped there at 106 minutes with 7.3 GB in use, because the router would have needed hours
+more, if it converges at all.
+
+The clock tree of the dma has five levels to its 6,387 flops, while the macros sit two levels deep.
+After it, 5,082 endpoints missed hold, led by the read pointers of both rings and the write data of
+the list-mode buffer macro, and repair stopped at the flow's buffer limit with -113.7 ps left. Setup
+was met with 488.8 ps after placement. Our reading is that the minimum input delay of 50 ps does not
+include the clock insertion delay of the register that drives the input in the block, so every input
+that goes straight to a flop misses hold by that delay. The ctrl (3,205 hold buffers) and frame_stats
+(2,551) runs show the same effect on a smaller scale. A virtual clock with that insertion delay for the
+port constraints would model it, but we have not tried this, and the ingress pass above holds for the
+SDC as it is.
+
+The reduced merge, acct and sorter have not been laid out, and ``make pnr`` has not run as a whole. Two
+layouts beside a whole-block synthesis and the test suite do not fit in 23 GB, so ``make pnr`` keeps to
+one at a time.
 
 Gate-level simulation
 ---------------------
