@@ -267,8 +267,17 @@ its FIFO overflows, and one in five puts B(1) just after the tail so that W jump
 frame 0. One run in ten (a queue run) pairs every single under ``all`` with the widest window and every
 pair accepted, and ends each link on a heartbeat far ahead. W then passes every window while the record
 queue is full, so the sorter holds closes for it. Each test prints the longest time an outcome was still
-missing after W had passed and the links had gone quiet (44 cycles in ``formal_sim``), which must stay
+missing after W had passed and the links had gone quiet (61 cycles in ``formal_sim``), which must stay
 below the drained wait.
+
+After the random runs, each test makes one directed straddle run through the sorter wrapper with the
+widest window. A single of frame 0 is placed 16 units before B(1), and a single of frame 1 is placed 16
+units before the close point, just ahead of the close marker of frame 0. The marker must leave after the
+outcome of the first single. It leaves while the window of the second single is still open, and the run
+fails unless that happens. The second outcome comes later and counts in the bank of frame 1, so
+``a_before_marker`` applies only to the slots that carry the bank of the closing frame, as the proof
+does. Without that condition the check fails in the straddle run, and it failed at seed 196, where a
+single of frame 1 lay 282 units before the close point with a 705-unit window.
 
 .. list-table::
    :header-rows: 1
@@ -278,7 +287,7 @@ below the drained wait.
      - Link words
    * - ``formal_sim``
      - keep the link contract
-   * - ``formal_sim_seed6``, ``formal_sim_seed13``, ``formal_sim_seed35``
+   * - ``formal_sim_seed6``, ``formal_sim_seed13``, ``formal_sim_seed35``, ``formal_sim_seed196``
      - keep the link contract, with other random streams (``+verilator+seed+N``)
    * - ``formal_sim_any_order``
      - in any order, so ``order`` and ``late`` are frequent

@@ -10,6 +10,7 @@ module cbd_conservation_sorter_sva
     input logic checks_on,
     input logic drained,
     input logic close_out,
+    input logic closing_bank,
     input logic codes_ok,
     input logic marker_ok,
     input logic [NUM_LINKS-1:0][NUM_SLOTS-1:0][TALLY_W-1:0] in_nxt,
@@ -33,9 +34,11 @@ module cbd_conservation_sorter_sva
       a_complete :
       assert property (drained |-> out_nxt[link][slot] == in_nxt[link][slot]);
 
-      // The close marker leaves after the outcomes of every single ahead of it
+      // Singles of the next frame can be ahead of the marker with their windows still open, and
+      // they count in the other bank, so only the slots of the closing bank are held to the marker.
       a_before_marker :
-      assert property (close_out |-> out_nxt[link][slot] >= before_marker_r[link][slot]);
+      assert property (close_out && (slot % 2 == 32'(closing_bank)) |->
+                       out_nxt[link][slot] >= before_marker_r[link][slot]);
     end
   end
 

@@ -348,16 +348,8 @@ module tb_cbd_conservation;
   end
 
   //--------------------------------------------------------------------------------------------
-  // One run: traffic, then a tail that lets every wrapper drain
-  task automatic run_once(int number);
-    int rate[NUM_LINKS];
-    int spread;
-    int burst_link;
-    logic [NUM_LINKS-1:0] tail_done;
-    int tail_heartbeats[NUM_LINKS];
-    logic tail;
-
-    rst_n = 1'b0;
+  // Inputs of every wrapper at rest
+  task automatic idle_inputs();
     {c_start_go, c_view_go, c_close_lag, c_word_valid, c_word_offset, c_word_payload} = '0;
     for (int link = 0; link < NUM_LINKS; link++) c_word_kind[link] = WORD_SINGLE;
     {s_start_go, s_item_go, s_time_step, s_wmark_step, s_module} = '0;
@@ -368,6 +360,20 @@ module tb_cbd_conservation;
     {g_start_go, g_view_go, g_close_lag, g_close_go, g_marker_go, g_item_ready} = '0;
     {g_word_valid, g_word_offset, g_word_payload} = '0;
     g_word_kind = WORD_SINGLE;
+  endtask
+
+  //--------------------------------------------------------------------------------------------
+  // One run: traffic, then a tail that lets every wrapper drain
+  task automatic run_once(int number);
+    int rate[NUM_LINKS];
+    int spread;
+    int burst_link;
+    logic [NUM_LINKS-1:0] tail_done;
+    int tail_heartbeats[NUM_LINKS];
+    logic tail;
+
+    rst_n = 1'b0;
+    idle_inputs();
     draw_settings(number);
     run_drained = '0;
     repeat (RESET_CYCLES) @(negedge clk);
@@ -493,6 +499,105 @@ module tb_cbd_conservation;
   endtask
 
   //--------------------------------------------------------------------------------------------
+  // Straddle run: one single of frame 0 just before B(1), and one of frame 1 just before the close
+  // point, whose prompt window is still open when the close marker of frame 0 leaves. Its outcome
+  // comes after the marker and counts in the other bank, which a_before_marker must allow.
+  localparam int STRADDLE_LEAD = 16;
+  localparam int STRADDLE_STEP = 1024;
+  localparam int STRADDLE_QUIET = 300;
+  localparam logic [1:0] STRADDLE_OLD_MODULE = 2'd1;
+  localparam logic [1:0] STRADDLE_NEW_MODULE = 2'd2;
+
+  logic straddle_on;
+  int   straddle_markers;
+  logic straddle_open_at_marker;
+
+  always @(posedge clk) begin
+    if (straddle_on && rst_n && u_sorter_stage.close_out) begin
+      straddle_markers++;
+      if (u_sorter_stage.in_r[STRADDLE_NEW_MODULE][1] == 1 &&
+          u_sorter_stage.out_nxt[STRADDLE_NEW_MODULE][1] == 0) begin
+        straddle_open_at_marker = 1'b1;
+      end
+    end
+  end
+
+  // Hold one item on the sorter stage inputs until the wrapper loads it. The step to a single's
+  // time is taken at the negedge, after the item ahead has moved W.
+  task automatic offer_sorter_item(item_kind_e kind, time_t single_time, time_t wmark_step,
+                                   logic [1:0] module_id);
+    @(negedge clk);
+    s_item_go    = 1'b1;
+    s_item_kind  = kind;
+    s_time_step  = STEP_W'(single_time - u_sorter_stage.wmark_r);
+    s_wmark_step = STEP_W'(wmark_step);
+    s_module     = module_id;
+    while (!u_sorter_stage.load) @(negedge clk);
+  endtask
+
+  task automatic advance_sorter_wmark(time_t target);
+    forever begin
+      @(negedge clk);
+      s_item_go = 1'b0;
+      if (u_sorter_stage.wmark_r + time_t'(STRADDLE_STEP + STRADDLE_LEAD) >= target) break;
+      s_item_go    = 1'b1;
+      s_item_kind  = ITEM_WMARK;
+      s_wmark_step = STEP_W'(STRADDLE_STEP);
+      while (!u_sorter_stage.load) @(negedge clk);
+    end
+  endtask
+
+  task automatic run_straddle();
+    time_t boundary;
+    time_t close_point;
+
+    rst_n = 1'b0;
+    idle_inputs();
+    s_set = '0;
+    s_set.energy_high = '1;
+    s_set.window = WINDOW_W'(WINDOW_MAX);
+    s_set.policy = POLICY_DISCARD;
+    s_set.frame_start = tick_t'(1000);
+    s_set.frame_length = FRAME_LEN_W'(int'(CLOSE_DELAY >> SUBTICK_W) + 100);
+    s_accept = '1;
+    s_energy = ENERGY_W'(100);
+    run_drained = '0;
+    straddle_markers = 0;
+    straddle_open_at_marker = 1'b0;
+    straddle_on = 1'b1;
+    repeat (RESET_CYCLES) @(negedge clk);
+    rst_n = 1'b1;
+
+    @(negedge clk);
+    s_start_go = 1'b1;
+    @(negedge clk);
+    s_start_go = 1'b0;
+
+    boundary   = {u_sorter_stage.frame_end_r, SUBTICK_W'(0)};
+    advance_sorter_wmark(boundary);
+    offer_sorter_item(ITEM_SINGLE, boundary - time_t'(STRADDLE_LEAD), '0, STRADDLE_OLD_MODULE);
+
+    close_point = u_sorter_stage.close_point;
+    advance_sorter_wmark(close_point);
+    offer_sorter_item(ITEM_SINGLE, close_point - time_t'(STRADDLE_LEAD), time_t'(STRADDLE_LEAD),
+                      STRADDLE_NEW_MODULE);
+    offer_sorter_item(ITEM_CLOSE, '0, '0, '0);
+
+    // W far past both windows, then quiet until drained
+    repeat (8) offer_sorter_item(ITEM_WMARK, '0, '1, '0);
+    @(negedge clk);
+    s_item_go = 1'b0;
+    repeat (STRADDLE_QUIET) @(negedge clk);
+    straddle_on = 1'b0;
+
+    if (straddle_markers != 1 || !straddle_open_at_marker || !run_drained[1]) begin
+      $display(
+          "FAIL straddle run: %0d close markers, frame 1 window open at the marker %0d, drained %0d",
+          straddle_markers, straddle_open_at_marker, run_drained[1]);
+    end
+  endtask
+
+  //--------------------------------------------------------------------------------------------
   string name;
 
   initial begin
@@ -501,6 +606,7 @@ module tb_cbd_conservation;
     {chain_drained, sorter_drained, merge_drained, ingress_drained} = '0;
     {closes, advances, markers, range_outcomes, merge_lates, ingress_drops} = '0;
     decision_wait_max = 0;
+    straddle_on = 1'b0;
 
     for (int number = 0; number < RUNS; number++) begin
       run_once(number);
@@ -517,6 +623,8 @@ module tb_cbd_conservation;
              merge_lates, ingress_drops);
     $display("chain: outcomes came up to %0d cycles after W passed the last window",
              decision_wait_max);
+
+    run_straddle();
 
     // The checks only mean something if the runs reach them
     if (chain_drained < RUNS / 2 || sorter_drained < RUNS / 2 || merge_drained < RUNS / 2 ||
@@ -579,6 +687,7 @@ module tb_cbd_conservation;
       .checks_on      (checks_on),
       .drained        (drained),
       .close_out      (close_out),
+      .closing_bank   (closing_bank_r),
       .codes_ok       (codes_ok),
       .marker_ok      (marker_ok),
       .in_nxt         (in_nxt),
