@@ -2,7 +2,8 @@
 // and when the live stream reaches a delayed single's time plus DELAY it moves into the delayed
 // window buffer just ahead of the live single that reaches it. The window stage takes one item
 // per cycle, windows close on the watermarks that travel with the stream, and a marker leaves
-// only once every event, count and record of the items before it has left.
+// only once every window its own watermark has passed is closed and has sent its events, counts and
+// records. A single just before the close point can still have its window open then.
 module cbd_sorter
   import cbd_pkg::*;
   import cbd_sorter_pkg::*;
