@@ -167,7 +167,9 @@ Closing frame k takes two steps, because events for k can still be in flight whe
 1. When W is about to pass B(k+1) plus the close delay (the largest ``DELAY`` plus the largest ``WINDOW``),
    the root inserts a close marker into the stream and the view marks k closed. From then on an event for k
    counts as ``range`` in frame k+1.
-2. The sorter passes the marker on only after every event of the items ahead of it has left. The
+2. The sorter passes the marker on only after every event of the frame k items ahead of it has left.
+   A single of frame k+1 just before the close point may still have its prompt window open, because W
+   passes the close point only after the marker, and its outcome follows the marker into bank k+1. The
    accountant then waits a fixed drain time that covers every event pipeline, flushes the accumulators of
    bank k, and hands the frame to the statistics unit, which reads and clears both banks and writes the
    records. Only then does the view advance and frame k+2 open.

@@ -71,14 +71,16 @@ The formal simulation tests take another stream with ``+verilator+seed+N``. Once
 
    build/test/formal_sim/obj/Vtb_cbd_conservation +verilator+rand+reset+2 +name=formal_sim +verilator+seed+101
 
-Three sweep failures are kept as tests and marked ``known``. In ``overflow_phase`` the second burst
-comes half a heartbeat period later than the first relative to the other links, and the storage behind
-the blocked link differs by one word between the bursts. The RTL drops exactly the singles that find
-the FIFO full, so a capacity fitted once from the first burst predicts one drop too many in the second,
-and each burst must be decided on its own. In ``stop_delay_skip`` a single stamped past the stop time reaches the sorter with the last slot,
-and the five qualified singles just ahead of it are counted under ``delay_skip`` although none of the
-three skip reasons holds. In ``formal_sim_seed196`` a close marker leaves the sorter stage before the
-outcome of a single ahead of it (``a_before_marker``), in a trace far beyond the depth of the proof.
+Three sweep failures are kept as tests. In ``overflow_phase`` the second burst comes half a heartbeat
+period later than the first relative to the other links, and the storage behind the blocked link differs
+by one word between the bursts, so a capacity fitted once from the first burst predicted one drop too
+many. The checker now decides every burst single from the FIFO occupancy the testbench saw. In
+``stop_delay_skip`` a single stamped past the stop time reached the sorter with the last slot and pulled
+the delay line into the delayed buffer at once, so five singles were counted under ``delay_skip``. The
+sorter now makes the windows that end before an incoming one due first. In ``formal_sim_seed196`` the
+simulation check held a frame k+1 single whose window was open across the close point to the frame k
+close marker. The proof holds only the closing bank's singles to the marker, and the simulation check
+now does the same. All three pass.
 
 Scenarios
 ---------
