@@ -291,5 +291,9 @@ seeds and settings (see the verification document), found these. Each failing ca
        (``a_far_single_after_stop``), the second loses or reorders no single.
      - ``stop_far_single``, ``merge`` unit test (lagging near)
    * - V6
-     - MARKER_ROW
+     - The conservation simulation failed at seed 196 because its check held a frame k+1 single, whose
+       prompt window was open across the close point, to the frame k close marker. The sorter was right.
+     - minor
+     - The simulation check holds only the closing bank's singles to the marker, as the proof does.
+     - ``formal_sim_seed196``, the straddle run of the conservation simulation
 

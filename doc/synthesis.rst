@@ -483,8 +483,10 @@ which is what the 20 ps margin in ``syn/config.mk`` is for. The worst setup path
 runs from ``i_rst_n`` to ``o_tready``, through the input and output budgets. The layout took 74 minutes, 62 of them in
 detailed routing, on a machine loaded with other jobs.
 
-Every other layout failed. The table gives the best figures of each, in ps over both corners, and the
-paragraphs below say how each run ended. Decay, ctrl and frame_stats are laid out on RTL that has not
+Every other layout failed. The table gives the best figures of each, in ps over both corners after the
+last stage that timed the design, and the paragraphs below say how each run ended. The routing runs
+of decay and ctrl were stopped because they would not have ended in the time we had, not because the
+router gave up. Decay, ctrl and frame_stats are laid out on RTL that has not
 changed since, and the dma on the RTL of this revision.
 
 .. list-table::
@@ -511,7 +513,7 @@ changed since, and the dma on the RTL of this revision.
      - 28,007
      - 253.6, 31.1
      - global routing
-     - CTRL_END
+     - detailed routing stopped in its second pass at 4,846 violations (6,559 after the first), 9.5 GB
    * - frame_stats
      - reduced
      - 1
@@ -535,6 +537,10 @@ were lost for memory in the first pass. The last run added two sites of padding 
 cell, which brought the first pass down to 7,923 violations and the second to 6,389 at 30% of its way.
 It was stopped there at 106 minutes with 7.3 GB in use, because the router would have needed hours
 more, if it converges at all.
+
+Ctrl was resumed from its global routing of the earlier attempt. Its first pass of detailed routing took
+47 minutes and ended with 6,559 violations, the same as before, and the second had 4,846 left at 40% of
+its way when it was stopped. Frame_stats (reduced) was not resumed.
 
 The clock tree of the dma has five levels to its 6,387 flops, while the macros sit two levels deep.
 After it, 5,082 endpoints missed hold, led by the read pointers of both rings and the write data of
