@@ -661,8 +661,10 @@ tests, which is how we know the scenario itself is right.
 Results
 ~~~~~~~
 
-The netlist is a new ``make synth`` run of ``top_small`` on the current RTL, with the unit tops
-kept as in ``syn/config.mk``. It has 525,845 standard cells and 12 macros.
+The netlist is a ``make synth`` run of ``top_small`` with the unit tops kept as in
+``syn/config.mk``, on the RTL before the held ingress drops and the sorter's window fixes (see
+Changes since the runs). It has 525,845 standard cells and 12 macros. Both runs used the testbench
+and reference model of that RTL.
 
 .. list-table::
    :header-rows: 1
@@ -679,23 +681,18 @@ kept as in ``syn/config.mk``. It has 525,845 standard cells and 12 macros.
      - Passes. The Liberty functions of the 59 combinational cell types in the netlist equal their
        Verilog models. The only flop type is ``DFFHQx4``
    * - Flattening
-     - Passes. 1,264,820 gates, of which 80,593 are flops, in 581 s. The largest process
+     - Passes. 1,264,820 gates, of which 80,593 are flops, in 322 s. The largest process
        (sorter, 300,790 gates) peaked at 1.5 GB
    * - ``gate_singles`` on the netlist in Verilator
-     - Not run. The build stopped after 159 s at 4.9 GB on five link errors in the testbench
-       probes (below). The shared machine had 1.7 GB left by then, so it was not started again
+     - Passes. 24,040 cycles, 918 words taken, 386 singles, 21 list-mode records and the 160
+       records of the one frame, 3 register reads, all compared with the model. The frame has 0
+       FIFO-full and 5 sorter stall ticks, both equal to the testbench count. Verilator build 982 s
+       at a peak of 6.5 GB with 2 jobs, simulation 119 s (202 cycles per second)
    * - ``gate_singles`` on the RTL (``--rtl``)
-     - Passes. 24,040 cycles, 386 singles, 21 list-mode records and one frame, 3 register reads,
-       all compared with the model. The frame has 0 FIFO-full and 5 sorter stall ticks, both
-       equal to the testbench count. RTL build 241 s, simulation 1.6 s
+     - Passes, with the same counts. RTL build 241 s, simulation 1.6 s
 
-No gate-level traffic has run yet. The link errors came from probes that the testbench had
-gained for its busy counts since the shell was written (the start input and FIFO RAM ports of
-each ingress, and the merge to sorter handshake). The shell now provides them, and the testbench with the
-shell and a stub of the netlist top passes Verilator's lint, but the full build has not been run
-again. The sorter in the table below took 5 KB per gate in Verilator, so the whole flat netlist
-needs at least 6.4 GB in Verilator alone. The singles run must therefore wait for a slot with at
-least 8 GB free (``make gate GATE_ARGS="--only singles --jobs 2"``), which the runner checks.
+The singles run needs at least 6.5 GB in Verilator, so the runner waits for a slot with 8 GB free
+(``make gate GATE_ARGS="--only singles --jobs 2"``) and fails without one.
 
 Verilator build time
 ~~~~~~~~~~~~~~~~~~~~

@@ -40,7 +40,8 @@ and the busy ticks of every stage. Pairs and frame records go to two host rings 
   word), order and malformed checks, a 64-word FIFO in a RAM wrapper with heartbeat and single holding
   registers, silence that only accepted words end, lagging links that stop holding the watermark after
   `SILENT_TIMEOUT`, words far ahead of local time refused as order errors, lane events with their frame
-  slots, and a stop cut that files late words and earlier ahead-stamped drops in the last frame.
+  slots, drops stamped ahead of local time held in a 4-entry store until local time passes them, and a
+  stop cut that files late words and held or earlier ahead-stamped drops in the last frame.
 - Watermark merge: leaves with late tokens and clamps at half the key window, a tree of 2-way nodes on 37-bit keys at one item
   per cycle, a root that checks lateness on the full key, tags frames and inserts the apply and close
   markers behind their own watermarks, and an end of stream at a stop that drains the merge before the
@@ -102,13 +103,13 @@ Figures are in cycles from simulation unless a unit is given. Each names the tar
 | DMA list-mode throughput into a memory that accepts every beat | `make test` (`dma`) | 1.00 records per cycle |
 | Decay factor relative error against float64, 0 to 32 half-lives | `make test` (`decay`) | below 2^-23.17 |
 | Sorter throughput with every item a qualified single | `make test` (`sorter`) | about 0.75 items per cycle |
-| Line and branch coverage, large build | `make coverage` | COVERAGE_LARGE |
-| Line and branch coverage, small build | `make coverage` | COVERAGE_SMALL |
+| Line and branch coverage, large build | `make coverage` | 97.5% of lines, 97.3% of branches, all 18 cover points hit |
+| Line and branch coverage, small build | `make coverage` | 98.5% of lines, 98.6% of branches, all 18 cover points hit |
 | Conservation, 4 links, 4-entry window (chain, sorter, merge, ingress) | `make formal` | bounded, depths 15, 14, 17, 16 |
 | Merge in key order, nothing lost or doubled, released within 18 cycles once W passes, 4 links | `make formal` | bounded, depth 20, 16-bit time base, far-ahead limit 2^6 units |
 | No pair both prompt and delayed, 4 links, 4-entry window | `make formal` | bounded, depth 18 |
-| Mutants | `make mutants` | MUTANTS_RESULT |
-| Conservation in simulation, every outcome within 128 cycles of W passing | `make test` (`formal_sim*`) | longest wait 52 cycles (`formal_sim_seed35`) |
+| Mutants | `make mutants` | 25 killed, 2 proved equivalent, 2 waived, 1 known survivor (M018), 1 retired (M024) |
+| Conservation in simulation, every outcome within 128 cycles of W passing | `make test` (`formal_sim*`) | longest wait 61 cycles (`formal_sim`) |
 | Random sweep of the small-build scenarios and the conservation simulation, outside CI | `CBD_SEED`/`CBD_KNOBS` sweep in `doc/verification.rst` | 708 runs, 3 distinct failures, all now tests |
 | Murphi models, 15 configurations | `make model` | pass in 16 minutes on one thread, up to 7,171,213 states |
 | Worst setup slack after synthesis, slow corner, 450 MHz, every unit of the large build alone | `make synth` | +126 ps (frame_stats) to +1,087 ps, sorter +341 ps on the current RTL |
@@ -117,9 +118,84 @@ Figures are in cycles from simulation unless a unit is given. Each names the tar
 | Ingress layout (large build), after extraction, 9,027 cells | `make pnr` | passes: routed, no DRC violation, setup +709.5 ps (WC) and +802.5 ps (BC), hold +59.2 ps (WC) and +10.6 ps (BC), on the ingress before the held drops |
 | Decay, ctrl and dma layouts (large build) | `make pnr` | fail, see known issues |
 | Gate-level `regs_strobe` on the small build netlist, from X | `make gate` (`--only reset`) | passes, 3,012 cycles, every control output known from the first edge out of reset |
+| Gate-level `gate_singles` on the small build netlist (525,845 cells) in Verilator, flattened to the Liberty functions of the cells | `make gate` (`--only singles`) | passes, 24,040 cycles, 386 singles, 21 list-mode records and one frame against the model |
 
 ## Known issues
 
 Each line is a missed target, a failing check, a weakness or a feature not yet built.
 
-KNOWN_ISSUES
+1. Each link holds up to 4 drops stamped ahead of local time until local time passes them, so a stop counts
+   the ones at or after the stop time as `range` in the last frame (`stop_ahead_drops`, `ingress`). A drop
+   that finds the 4 held is counted at once and keeps its own outcome even if the stop then falls before
+   its stamp. Such drops, and dead ticks filed in the frame after the last frame, are refiled one drop per
+   cycle at a stop, so many of them lengthen the stop. A held drop leaves only in a cycle in which its link
+   does not pass a single or heartbeat into its order check, so a link that takes a word in every cycle
+   delays it without bound (it then counts `range` in the nearest open frame).
+2. The reset values of `LATENESS` (1024) and `SILENT_TIMEOUT` (4096) do not meet the FIFO budget at
+   8 Mcps with one lagging or silent link. The interface specification works the budget out and asks
+   software for `SILENT_TIMEOUT` 256. A reset value of 256 made `apply_energy` fail its interrupt check
+   in the reference model, so the reset value is unchanged. Heartbeats also take FIFO entries.
+3. The sorter sustains about 0.75 items per cycle when every item is a qualified single with uniform gaps
+   (about 0.67 with Poisson gaps), because the window stage moves one delayed window per cycle. The
+   reference scan (0.57 per cycle) is met, but the sorter refuses the merge often. The new one-cycle wait
+   of a window move into a full buffer costs a little more, which was not measured.
+4. Delayed windows that fall due within one W step are judged by W, not by their times: a delayed window
+   that opens at a full buffer is skipped although some windows in it ended before it opens, when W moved
+   past both in one step. `window_full_edge` and `window_full_small` fail on `delay_skip` alone and are
+   known. Following the times needs a registered per-entry compare in the window stage.
+5. The release bound holds only with no link silent, every link that is not lagging within `LATENESS`,
+   and the sorter ready. Outside the `latency` scenarios the testbench therefore asserts it on few singles
+   (none in `overflow`, under 0.1% in `stress_all_*`). In `poisson_basic_*` and `throughput_ref_*` it
+   asserts 99.8% to 100%, stalled singles included. Ingress drops and late singles are counted but not
+   timed. `stress_all_16ns` reaches 2,013 cycles with the sorter stalled.
+6. Under `all`, a window close is still held while an arrival naming its entry is being admitted, or while
+   the previous single of the same entry still has pairs in the partner store. How often this delays
+   outcomes at the top level is not measured. The conservation simulation waits 128 cycles after W passes
+   and saw at most 61 (67 with a full queue in the sorter unit harness).
+7. The record queue (64 entries in four banks of 16) and the partner store are flops, so
+   `cbd_sorter_records` at the large size has about 19,100 flops against 6,700 before the partner store.
+   The held drops add about 270 flops per link, 48 of them copies of local time that every link keeps.
+8. The decay factor assumes the frame start within 2^48 ticks (7.2 days) of `T_REF`, so 0 to 32
+   half-lives holds only for half-lives up to 5.4 h.
+9. Every proof is bounded (depths in the formal proofs document) and none reaches a drained state. The
+    merge proofs run on a 16-bit time base (`CBD_NARROW_TIME` in `rtl/cbd_pkg.sv`), so at 56 bits the
+    merge is only simulated, and the far-single assertion `a_far_single_after_stop` is off in them.
+10. Mutants: M018 (the apply marker one decision late) survives. No rule of the specification bounds it,
+    and `dv/mutants/prove.py` shows it is not equivalent at the merge root, so it is listed as known in
+    `dv/mutants/waivers.tsv` and does not fail `make mutants`. M031 (era step sign in `cbd_sorter_qual`)
+    is killed by the `sorter_qual` unit test on the stage's stream clock, but was not shown to change a
+    result at the block's ports. M019 and M030 are proved equivalent with Yosys (`equiv_struct`,
+    `equiv_simple`, `equiv_induct`), not eqy, which did not finish on these modules. M005 and M027 are
+    waived.
+11. The Murphi pipeline model has a one-stage leaf and root instead of the RTL's leaf queue and compare
+    stages and the root's queues and output FIFO, so its release bound (6) and hold bound (7) hold for that
+    pipeline only. Its lagging leaf waits for an empty FIFO before it offers the silent bound, while the
+    RTL offers it once the leaf is empty (stated in the specification, driven by the merge unit test).
+12. The testbench reads ring layout and pointers non-atomically and sees a new layout only by a changed
+    base or size. It logs no bursts, so `FLUSH_TIMEOUT` timing and the turns between rings are unchecked,
+    and it logs `o_irq` as rises only. It has one register master, so requests meeting in one cycle are not
+    tested. A stop exactly on a frame boundary cannot be placed deterministically. With bus errors, the
+    loss balance of a frame whose global counters were cut is an inequality. The model cannot decide late
+    singles of a link re-enabled 500 to 4,000 cycles after it was disabled, so scenarios avoid that range.
+13. The random sweep ran the small-build scenarios only; `stress_all_*` and `throughput_ref_*` were not
+    swept.
+14. The fakeram and fakeregfile macros have one library (0.7 V, 25 C), so macro timing is not checked at
+    either corner's own conditions.
+15. The gate-level runs used the small-build netlist of the RTL before the held ingress drops and the
+    sorter's window fixes. Verilator simulates the netlist as the Liberty functions of its cells, which
+    were proved equal to the Verilog models for the 59 combinational cell types but not for the flop. The
+    singles run needs 6.5 GB, measures neither latency nor coverage, and checks FIFO-full ticks against
+    zero because the shell ties the FIFO probes off. Icarus runs register accesses only (2.4 cycles per
+    second).
+16. CI_ISSUE
+17. Layout: only the ingress passes `make pnr` (routed, no DRC violation, no negative setup or hold slack
+    at WC and BC), and that layout is of the ingress before the held drops. Decay failed five times in
+    detailed routing (best: 7,923 violations after the first pass, with two sites of cell padding), ctrl
+    twice (4,846 violations left in the second pass when it was stopped), frame_stats (reduced) once, and
+    the dma once at the clock tree, where hold repair stopped at the buffer limit with -113.7 ps. Our reading
+    of the dma is that the 50 ps minimum input delay leaves out the clock insertion delay of the driving
+    register; this was not tried. The reduced merge, acct and sorter were not laid out, and `make pnr` has
+    not run as a whole. Best figures are in the synthesis document.
+18. Both whole builds were synthesized on the RTL before the held ingress drops and the sorter's window
+    fixes. The two changed units were synthesized alone again (ingress +816.8 ps, sorter +340.9 ps, down
+    from +414.4 ps), the whole builds were not.
