@@ -81,8 +81,8 @@ sorter on narrow ages, as described below.
 Link ingress
 ------------
 
-Each link has its own ingress. TREADY stays high while acquisition runs, so the detector is never stalled.
-A full FIFO drops singles (outcome ``overflow``) rather than pushing back. Heartbeats and epochs are never
+Each link has its own ingress. TREADY stays high while acquisition runs, apart from the odd cycle we take
+to file a held drop (below), so the detector is practically never stalled. A full FIFO drops singles (outcome ``overflow``) rather than pushing back. Heartbeats and epochs are never
 dropped. The newest heartbeat and the newest epoch wait in holding registers and go into the FIFO ahead of
 any later word, and a newer heartbeat simply replaces a held one because it is the stronger promise.
 
@@ -113,6 +113,21 @@ time has passed a stamp, the drop goes through the frame slot and stop compares 
 pipeline in a cycle where no single or heartbeat needs them, and is filed like any other drop. After the
 cut every held drop goes that way at once, and the stop compare makes the ones at or after the stop time
 ``range``. A drop that finds four held is filed when it resolves.
+
+A link that sends a single or heartbeat in every cycle never leaves such a gap, so the scan keeps a due
+drop as its candidate, and after four cycles in its way we drop TREADY for one cycle. Two cycles later
+the missing word leaves the gap, and the drop goes. The detector only holds its word for that cycle, and
+each held drop costs at most one such cycle. With four drops due at once on a busy link the last one is
+filed 32 cycles after local time reaches its stamp (unit test ``ingress``), against the 36 cycles that
+the interface specification allows and ``a_held_drop_leaves`` checks.
+
+We did not remove the other exception, a drop that finds the store full and is filed at once. The store
+fills only with drops stamped ahead of local time, and a slot frees only once local time reaches a
+stamp, which can be 2^24 ticks (37 ms) away. Stalling the link until then would move those losses into
+the detector, where no frame record counts them, which is what the FIFO drops singles to avoid. The stall
+would also have to start at the take, five cycles before the order check shows that a word is an ahead
+drop, so a full-rate link would need five more entries to run unstalled. A store large enough to
+never fill is not small either, so we keep the exception and the specification states it.
 
 Dead ticks are never held, and neither is a drop that found the store full. Either can already have been
 filed in the open frame after the frame of local time. Each ingress keeps a tally of those since the bank

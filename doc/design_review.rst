@@ -244,7 +244,8 @@ Findings of the directed scenarios and the random sweep
 -------------------------------------------------------
 
 New top-level scenarios written from the specification alone, and a sweep of the random scenarios over new
-seeds and settings (see the verification document), found these. Each failing case is kept as a test.
+seeds and settings (see the verification document), found V1 to V6. V7 came from reading the held drop
+logic against the specification. Each failing case is kept as a test.
 
 .. list-table::
    :header-rows: 1
@@ -296,4 +297,12 @@ seeds and settings (see the verification document), found these. Each failing ca
      - minor
      - The simulation check holds only the closing bank's singles to the marker, as the proof does.
      - ``formal_sim_seed196``, the straddle run of the conservation simulation
+   * - V7
+     - A held drop left only in a cycle in which its link passed no single or heartbeat into its order
+       check, so a link that took a word in every cycle delayed it without bound, and it then counted
+       ``range`` in the nearest open frame.
+     - serious
+     - A due drop that meets a single or heartbeat four cycles in a row holds TREADY low for one cycle,
+       so it is counted within 36 cycles of local time reaching its stamp (``a_held_drop_leaves``).
+     - ``ingress`` unit test (busy link)
 

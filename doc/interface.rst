@@ -164,9 +164,10 @@ The block does not rely on the contract for safety. A link that breaks it loses 
 Ingress rules
 ~~~~~~~~~~~~~
 
-``o_link_tready`` is high whenever acquisition runs and the link is enabled, so a detector is never stalled.
-Outside a run, during reset and while a link is disabled, TREADY is low, so a word offered then is not
-taken and is counted nowhere. The detector holds it, and the ingress takes it in the first cycle TREADY is
+``o_link_tready`` is high whenever acquisition runs and the link is enabled, except for single cycles in
+which a link that sends in every cycle must make room for a held drop (see start and stop). Outside a run,
+during reset and while a link is disabled, TREADY is low, so a word offered then is not taken and is
+counted nowhere. The detector holds it, and the ingress takes it in the first cycle TREADY is
 high again, like any other word. Its time is extended against local time of that cycle, so a word held
 across a stop or a reset is usually counted as ``late``, ``order`` or ``range``.
 
@@ -535,7 +536,8 @@ acquisition is stopped makes L(c + 1) equal to ``TIME_SET``. A busy tick of cycl
 that contains L(c).
 
 Only the cycles of a run count, from the first cycle after the start takes effect (the cycle in which
-TREADY of the enabled links rises) to the cycle before the stop cycle (the first cycle with TREADY low).
+TREADY of the enabled links rises) to the cycle before the stop cycle (the first cycle in which the stop
+holds TREADY low).
 A cycle whose local time is before ``FRAME_START`` or at or after the stop time counts nowhere. A tick
 also counts nowhere when its frame is not open in its own cycle. That happens only when W lags the local
 time by more than the length of the frame before it, so that the frame has not opened yet, or when links
@@ -569,7 +571,7 @@ The silent ticks of a link follow its port alone. The reference cycle of cycle c
 before c in which the link took a word that restarts its silence timer (see silence), or the first cycle
 of the run if there is none. The link is silent in cycle c of a run when any of these holds:
 
-- its TREADY is low in c, because the link is disabled,
+- the link is disabled in c, so its TREADY is low,
 - c is more than ``SILENT_TIMEOUT`` cycles after the reference cycle,
 - the link was disabled in some cycle from the reference cycle to c.
 
@@ -951,8 +953,8 @@ nothing starts when ``FRAME_START`` is earlier than the local time of the cycle 
 effect (equal is accepted), or when the shadow set is invalid (see arming). TREADY rises one cycle after the
 start takes effect. Writing 1 while running has no effect.
 
-Writing 0 to ``ENABLE`` while running stops acquisition. The stop time is the local time of the first cycle
-with TREADY low. Every link's TREADY falls, the merge drains, any arm whose marker has not been inserted is cancelled, and the frame
+Writing 0 to ``ENABLE`` while running stops acquisition. The stop time is the local time of the stop cycle,
+the first cycle in which the stop holds TREADY low. Every link's TREADY falls, the merge drains, any arm whose marker has not been inserted is cancelled, and the frame
 that contains the stop time becomes the last frame. It ends at the stop time and its header is marked
 truncated. When its records have been written, ``STATUS`` returns to stopped and ``IRQ_STATUS.STOPPED`` is
 set. Writing 1 to ``ENABLE`` while stopping gets SLVERR, and writing 0 while stopped or stopping does
@@ -973,13 +975,20 @@ counts by the time given to it under ingress rules. The ingress decides this aga
 for every word taken in the last 3 cycles before the stop, whatever the published view shows by then.
 
 A drop stamped at or after the local time 3 cycles after its take is held by its link's ingress, because
-the stop time is not known yet. It is counted within 12 cycles after local time passes its stamp (later
-only while its link takes a single or heartbeat in every cycle), and the frames as they stand then decide
-its frame and whether it is ``range``. At a stop, every drop still held is counted against the stop time
+the stop time is not known yet. It is counted within 36 cycles after local time reaches its stamp, and the
+frames as they stand then decide its frame and whether it is ``range``. At a stop, every drop still held is counted against the stop time
 within 24 cycles of the stop cycle, before its link's stream ends. For example, with the stop time at
 tick 1,000,000, an ``order`` drop taken at tick 990,000 and stamped at tick 995,000 is counted ``order``
 when local time passes 995,000, and one stamped at tick 1,000,010 is counted ``range`` in the last frame
 at the stop.
+
+A held drop is counted in a cycle in which its link passes no single or heartbeat into its order check.
+A link that takes a single or heartbeat in every cycle leaves no such cycle, so its ingress then holds
+TREADY low for one cycle. This happens in cycle c of a run only when the link took a single or heartbeat
+in each of the cycles c - 6 to c - 3 and local time has passed the stamp of a held drop. TREADY is never
+held low in two cycles in a row this way, and each such cycle lets one held drop be counted, so a link
+sees at most as many of them as it has drops held. For example, a link that takes 400 words in a row
+while 4 of its drops fall due loses 4 cycles of its port.
 
 Each link holds up to 4 such drops. A drop that finds 4 held is counted when its order check resolves, as
 if it were not ahead, and keeps the outcome and frame given to it then even when a stop comes before

@@ -67,7 +67,16 @@ module cbd_link_ingress
   localparam int HOLD_HIGH_W = TICK_W - HOLD_TIME_W;
   localparam int HOLD_DRAIN_MAX = 2 * HOLD_DEPTH + 8;
 
+  // A due drop that finds a single or heartbeat in its way HOLD_WAIT cycles in a row closes the
+  // port for one cycle, which gives it the gap it needs two cycles later.
+  localparam int HOLD_WAIT = 4;
+  localparam int HOLD_WAIT_W = $clog2(HOLD_WAIT + 1);
+  localparam logic [HOLD_WAIT_W-1:0] HOLD_WAIT_LAST = HOLD_WAIT_W'(HOLD_WAIT - 1);
+  localparam logic [HOLD_WAIT_W-1:0] HOLD_WAIT_FULL = HOLD_WAIT_W'(HOLD_WAIT);
+  localparam int HOLD_RELEASE_MAX = HOLD_DEPTH * (HOLD_WAIT + 4);
+
   // Input register
+  logic                            link_on;
   logic                            active;
   logic                            taken;
   logic                            in_valid_r;
@@ -180,6 +189,9 @@ module cbd_link_ingress
   logic                            hold_insert;
   logic                            drop_filed;
   logic         [HOLD_INDEX_W-1:0] scan_r;
+  logic                            candidate_blocked;
+  logic         [ HOLD_WAIT_W-1:0] blocked_r;
+  logic                            stall_r;
   logic                            candidate_valid_r;
   logic         [HOLD_INDEX_W-1:0] candidate_index_r;
   logic                            candidate_order_r;
@@ -305,7 +317,8 @@ module cbd_link_ingress
   logic                            malformed_r;
 
   // Input register
-  assign active   = i_run && i_enable;
+  assign link_on  = i_run && i_enable;
+  assign active   = link_on && !stall_r;
   assign o_tready = active && i_rst_n;
   assign taken    = i_tvalid && o_tready;
 
@@ -822,7 +835,7 @@ module cbd_link_ingress
     if (!i_rst_n || i_start) begin
       lag_timer_r <= '0;
       lagging_r   <= 1'b0;
-    end else if (!active || timely_accept || silent_r) begin
+    end else if (!link_on || timely_accept || silent_r) begin
       lag_timer_r <= '0;
       lagging_r   <= 1'b0;
     end else if (!(behind_valid_r && behind)) begin
@@ -837,7 +850,7 @@ module cbd_link_ingress
     end
   end
 
-  assign o_lagging = lagging_r && active;
+  assign o_lagging = lagging_r && link_on;
 
   // Silence
   // An epoch word counts only once the link has a bound, so that epoch words alone can't hold W
@@ -869,7 +882,7 @@ module cbd_link_ingress
     end else if (silent_r) begin
       silent_r <= !timer_restart && !refile_stopped;
     end else begin
-      silent_r <= !taken && !busy && !refile_stopped && (!active || timer_r >= i_silent_timeout);
+      silent_r <= !taken && !busy && !refile_stopped && (!link_on || timer_r >= i_silent_timeout);
     end
   end
 
@@ -1034,24 +1047,26 @@ module cbd_link_ingress
     end
   end
 
-  // Scan one entry a cycle
+  // Scan one entry a cycle, and keep a due candidate until it goes
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_start) begin
       scan_r            <= '0;
       candidate_valid_r <= 1'b0;
-    end else begin
+    end else if (!candidate_blocked) begin
       scan_r            <= scan_r + 1'b1;
       candidate_valid_r <= hold_valid_r[scan_r] && !(release_fire && candidate_index_r == scan_r);
     end
   end
 
   always_ff @(posedge i_clk) begin
-    candidate_index_r <= scan_r;
-    candidate_order_r <= hold_order_r[scan_r];
-    candidate_time_r  <= hold_time_r[scan_r];
-    now_r             <= i_now;
-    now_high_up_r     <= i_now[TICK_W-1:HOLD_TIME_W] + 1'b1;
-    now_high_down_r   <= i_now[TICK_W-1:HOLD_TIME_W] - 1'b1;
+    if (!candidate_blocked) begin
+      candidate_index_r <= scan_r;
+      candidate_order_r <= hold_order_r[scan_r];
+      candidate_time_r  <= hold_time_r[scan_r];
+    end
+    now_r           <= i_now;
+    now_high_up_r   <= i_now[TICK_W-1:HOLD_TIME_W] + 1'b1;
+    now_high_down_r <= i_now[TICK_W-1:HOLD_TIME_W] - 1'b1;
   end
 
   // The borrow of the low difference tells which side of a wrap of the low bits the stamp lies
@@ -1075,6 +1090,24 @@ module cbd_link_ingress
   assign release_gap = !(decode_valid_r &&
       (decode_kind == WORD_SINGLE || decode_kind == WORD_HEARTBEAT));
   assign release_fire = candidate_due && release_gap;
+  assign candidate_blocked = candidate_due && !release_gap;
+
+  // Port stall
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_start || !candidate_blocked) begin
+      blocked_r <= '0;
+    end else if (blocked_r != HOLD_WAIT_FULL) begin
+      blocked_r <= blocked_r + 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_start) begin
+      stall_r <= 1'b0;
+    end else begin
+      stall_r <= candidate_blocked && blocked_r == HOLD_WAIT_LAST;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_start) begin
@@ -1249,6 +1282,34 @@ module cbd_link_ingress
   a_hold_drains_after_cut :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_start)
       hold_drain_age_r < HOLD_DRAIN_MAX);
+
+  // Every held drop leaves the store within HOLD_RELEASE_MAX cycles of local time reaching its
+  // stamp, also on a link that takes a single or heartbeat in every cycle. Its lane event follows
+  // four cycles later.
+  for (genvar e = 0; e < HOLD_DEPTH; e++) begin : g_hold_check
+    logic        [HOLD_TIME_W-1:0] due_diff;
+    int unsigned                   due_age_r;
+
+    assign due_diff = i_now[HOLD_TIME_W-1:0] - hold_time_r[e];
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n || i_start || !hold_valid_r[e] || due_diff[HOLD_TIME_W-1]) begin
+        due_age_r <= 0;
+      end else begin
+        due_age_r <= due_age_r + 1;
+      end
+    end
+
+    a_held_drop_leaves :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || i_start)
+        due_age_r <= HOLD_RELEASE_MAX);
+  end
+
+  a_stall_one_cycle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_start) stall_r |=> !stall_r);
+
+  a_stall_gives_gap :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_start) stall_r |-> ##2 release_fire);
 
   a_item_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_start)

@@ -75,6 +75,8 @@ module tb_cbd_link_ingress;
   lane_event_t     deads               [$];
 
   longint unsigned scripted_out = 0;
+  int unsigned     stall_cycles = 0;
+  bit              stalled = 1'b0;
   longint unsigned malformed_seen = 0;
   int unsigned     awake_cycles = 0;
 
@@ -136,8 +138,16 @@ module tb_cbd_link_ingress;
       $finish;
     end
 
-    if (tready !== (rst_n && run && enable)) begin
-      fail($sformatf("TREADY %b with reset %b, run %b, enable %b", tready, !rst_n, run, enable));
+    // The ingress may close the port for single cycles to file a held drop
+    if (rst_n && run && enable && tready === 1'b0) begin
+      if (stalled) fail("TREADY low in two cycles in a row");
+      stall_cycles++;
+      stalled = 1'b1;
+    end else begin
+      stalled = 1'b0;
+      if (tready !== (rst_n && run && enable)) begin
+        fail($sformatf("TREADY %b with reset %b, run %b, enable %b", tready, !rst_n, run, enable));
+      end
     end
 
     if (scripted) begin
@@ -345,12 +355,12 @@ module tb_cbd_link_ingress;
     return frame_view;
   endfunction
 
-  // Back-to-back words, one a cycle
+  // Back-to-back words, one a cycle while TREADY stays high
   task automatic send_words(input logic [63:0] words[$]);
     tvalid <= 1'b1;
     foreach (words[index]) begin
       tdata <= words[index];
-      @(posedge clk);
+      do @(posedge clk); while (!tready);
     end
     tvalid <= 1'b0;
   endtask
@@ -520,6 +530,49 @@ module tb_cbd_link_ingress;
     run_cycles(DRAIN_CYCLES);
   endtask
 
+  // Four order drops stamped ahead of local time, all at +300, and then a single or heartbeat in
+  // every cycle until well past +300. Each drop must still be filed within 36 cycles of local time
+  // reaching its stamp, which takes one closed port cycle per drop, and every single must come out.
+  task automatic busy_link_case();
+    tick_t              base;
+    tick_t              stamp;
+    logic        [63:0] words         [$];
+    int unsigned        latest;
+    int unsigned        stalls_before;
+    base  = now;
+    stamp = base + tick_t'(300);
+    view <= view_of(3, base - tick_t'(1000), base + tick_t'(20_000), base + tick_t'(40_000), 1'b1);
+    start_scripted();
+    stalls_before = stall_cycles;
+    run_cycles(10);
+    words.push_back(single_at(base + tick_t'(400)));
+    repeat (4) words.push_back(single_at(stamp));
+    for (int i = 0; i < 400; i++) begin
+      if (i % 3 == 2) words.push_back(heartbeat_at(base + tick_t'(400), 0));
+      else words.push_back(single_at(base + tick_t'(400)));
+    end
+    send_words(words);
+    run_cycles(100);
+
+    latest = 0;
+    if (drops.size() != 4) fail($sformatf("busy link: %0d drops, expected 4", drops.size()));
+    foreach (drops[i]) begin
+      if (drops[i].drop_outcome != CNT_ORDER) fail("busy link: drop not counted as order");
+      check_slot("order drop on a busy link", drops[i].drop_slot, '{range: 1'b0, bank: 1'b1});
+      if (drop_times[i] <= stamp) fail("busy link: drop filed before local time reached its stamp");
+      else if (int'(drop_times[i] - stamp) > int'(latest)) latest = int'(drop_times[i] - stamp);
+    end
+    if (latest > 36) fail($sformatf("busy link: drop filed %0d cycles after its stamp", latest));
+    if (stall_cycles == stalls_before)
+      fail("busy link: the port never closed, so the drops met no single or heartbeat");
+    if (scripted_out != 268)
+      fail($sformatf("busy link: %0d singles out, expected 268", scripted_out));
+    $display("%-26s drops %0d, last %0d cycles after its stamp, %0d closed port cycles",
+             "busy link", drops.size(), latest, stall_cycles - stalls_before);
+    run <= 1'b0;
+    run_cycles(DRAIN_CYCLES);
+  endtask
+
   // A single and a heartbeat held by the detector across a stop and a time reload 2^26 ticks back
   // are taken first in the next run, far ahead of local time. The single is dropped as order and
   // the heartbeat is malformed, and neither becomes the order reference for the words after them.
@@ -660,6 +713,8 @@ module tb_cbd_link_ingress;
     drain("second run");
 
     if (taken == 0 || seen != taken) fail($sformatf("%0d singles taken, %0d out", taken, seen));
+    if (stall_cycles != 0)
+      fail($sformatf("%0d closed port cycles with no held drop", stall_cycles));
 
     // Scripted cases
     run <= 1'b0;
@@ -670,6 +725,7 @@ module tb_cbd_link_ingress;
     held_order_case();
     held_overflow_case();
     far_ahead_case();
+    busy_link_case();
     epoch_only_case();
     if (errors == 0) $display("PASS ingress");
     else $display("FAIL ingress %0d errors", errors);

@@ -238,6 +238,13 @@ class Checker:
         """Words are held until taken, so every word line is a handshake and every refused span
         ends at the handshake of the same word, or at the end of the run."""
         taken = {(cycle, link): value for cycle, link, value in self.stim.words}
+        timed = {key for key, value in taken.items() if value >> 62 in (0, 2)}
+
+        # The ingress closes a running port for one cycle to file a held drop, and only after
+        # taking a single or heartbeat in each of the cycles 6 to 3 before it
+        def closed_for_drop(cycle, link, first, last):
+            return first == last and all((cycle - back, link) in timed for back in range(3, 7))
+
         wrong = []
         for first, link, value, last in self.observed.refused:
             if last < first:
@@ -251,7 +258,8 @@ class Checker:
                 wrong.append(f"word refused from {first} to {last} on link {link} was never "
                              "taken")
             for cycle in range(first, last + 1):
-                if self._port_state(cycle, link) is True:
+                if self._port_state(cycle, link) is True and \
+                        not closed_for_drop(cycle, link, first, last):
                     wrong.append(f"word at cycle {cycle} link {link} refused, TREADY should be "
                                  "high")
                     break
