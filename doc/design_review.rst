@@ -209,9 +209,9 @@ requirements, the plan and the changed specification.
      - With the reset values of ``LATENESS`` and ``SILENT_TIMEOUT`` a lagging link freezes W long enough for
        healthy links at 8 Mcps to overflow.
      - minor
-     - The FIFO budget is stated in the specification with a worked example, which asks software for
-       ``SILENT_TIMEOUT`` 256. The reset values are unchanged (known issue).
-     - none
+     - The FIFO budget is stated in the specification with a worked example. ``SILENT_TIMEOUT`` resets to
+       256, which meets it with ``LATENESS`` at 1024.
+     - ``ctrl`` unit test, ``ctrl_header``, ``regs``
    * - R6
      - A stop before ``FRAME_START`` or exactly on a boundary had no stated last frame.
      - minor

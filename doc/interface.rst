@@ -267,12 +267,11 @@ full is lost as ``overflow``.
 
 As an example, take the rated 8 Mcps per link (0.0178 singles per cycle) with a heartbeat every 64 ticks
 (0.0156 per cycle), and healthy words that arrive at their own time, which is the worst case. The reset
-values (``LATENESS`` 1024, ``SILENT_TIMEOUT`` 4096) hold W for up to 5128 cycles, in which a healthy link
-sends 171 words on average, so the reset values do not meet the budget at the rated load. With
-``SILENT_TIMEOUT`` at 1024 a link sends 68.7 words on average and overflows in about one case in three.
-With ``SILENT_TIMEOUT`` at 256, W is held for at most 1288 cycles, in which a link sends 22.9 singles and
-20.1 heartbeats on average, 43 words in all. Filling the 70 entries then takes 50 singles, 5.6 standard
-deviations above the mean, so software should write ``SILENT_TIMEOUT`` 256 for the rated load.
+values (``LATENESS`` 1024, ``SILENT_TIMEOUT`` 256) hold W for at most 1288 cycles, in which a link sends
+22.9 singles and 20.1 heartbeats on average, 43 words in all. Filling the 70 entries then takes 50 singles,
+5.6 standard deviations above the mean, so the reset values meet the budget at the rated load. A longer
+timeout does not. With ``SILENT_TIMEOUT`` at 1024 a link sends 68.7 words on average and overflows in about
+one case in three, and at 4096 it sends 171.
 
 A short ``SILENT_TIMEOUT`` asks more of the detectors. A link that sends no word for ``SILENT_TIMEOUT``
 cycles counts as silent until its next word revives it. If its last words are still waiting in its FIFO
@@ -799,7 +798,7 @@ next read of ``_HI`` returns.
    * - 0x034
      - ``SILENT_TIMEOUT``
      - RW
-     - 4096
+     - 256
      - [19:0] cycles, 64 or more
    * - 0x038
      - ``LATENESS``

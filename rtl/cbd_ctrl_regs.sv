@@ -142,7 +142,7 @@ module cbd_ctrl_regs
   localparam logic [31:0] BLOCK_ID = 32'h4342_4430;
   localparam logic [31:0] BUILD_WORD = {16'(DELAY_DEPTH), 8'(WINDOW_DEPTH), 8'(NUM_LINKS)};
   localparam logic [RING_PTR_W-1:0] RING_SIZE_MIN = RING_PTR_W'(16);
-  localparam logic [SILENT_W-1:0] SILENT_TIMEOUT_RESET = SILENT_W'(4096);
+  localparam logic [SILENT_W-1:0] SILENT_TIMEOUT_RESET = SILENT_W'(256);
   localparam logic [LATENESS_W-1:0] LATENESS_RESET = LATENESS_W'(1024);
   localparam logic [15:0] FLUSH_TIMEOUT_RESET = 16'd256;
 

@@ -148,7 +148,7 @@
 #define CBD_RESET_STATUS              CBD_STATUS_DMA_IDLE
 #define CBD_RESET_IRQ_STATUS          0x00000000u
 #define CBD_RESET_IRQ_ENABLE          0x00000000u
-#define CBD_RESET_SILENT_TIMEOUT      4096u
+#define CBD_RESET_SILENT_TIMEOUT      256u
 #define CBD_RESET_LATENESS            1024u
 #define CBD_RESET_FLUSH_TIMEOUT       256u
 #define CBD_RESET_TIME_SET_LO         0u

@@ -596,7 +596,7 @@ module tb_cbd_ctrl;
     add("IRQ_STATUS", REG_IRQ_STATUS, ACC_W1C, 32'd0, 32'h7F);
     add("IRQ_ENABLE", REG_IRQ_ENABLE, ACC_RW, 32'd0, 32'h7F);
     add("LINK_ENABLE", REG_LINK_ENABLE, ACC_RW, LINK_MASK, LINK_MASK);
-    add("SILENT_TIMEOUT", REG_SILENT_TIMEOUT, ACC_RW, 32'd4096, 32'hF_FFFF);
+    add("SILENT_TIMEOUT", REG_SILENT_TIMEOUT, ACC_RW, 32'd256, 32'hF_FFFF);
     add("LATENESS", REG_LATENESS, ACC_RW, 32'd1024, 32'hFFFF);
     add("FLUSH_TIMEOUT", REG_FLUSH_TIMEOUT, ACC_RW, 32'd256, 32'hFFFF);
     add("TIME_SET_LO", REG_TIME_SET_LO, ACC_RW, 32'd0, 32'hFFFF_FFFF);
@@ -800,7 +800,7 @@ module tb_cbd_ctrl;
     end
     if (link_enable != NUM_LINKS'(LINK_MASK) || shadow_accept != '1)
       fail("enables and table not all ones");
-    if (direct.silent_timeout != 4096 || direct.lateness != 1024
+    if (direct.silent_timeout != 256 || direct.lateness != 1024
         || direct.flush_timeout != 256) begin
       fail("direct settings reset");
     end

@@ -162,7 +162,7 @@ def register_map(links):
         0x020: Register("IRQ_STATUS", "RW1C", 0x7F),
         0x024: Register("IRQ_ENABLE", "RW", 0x7F),
         0x030: Register("LINK_ENABLE", "RW", all_links, all_links),
-        0x034: Register("SILENT_TIMEOUT", "RW", 0xFFFFF, 4096),
+        0x034: Register("SILENT_TIMEOUT", "RW", 0xFFFFF, 256),
         0x038: Register("LATENESS", "RW", 0xFFFF, 1024),
         0x03C: Register("FLUSH_TIMEOUT", "RW", 0xFFFF, 256),
         0x040: Register("TIME_SET_LO", "RW", 0xFFFFFFFF),
@@ -1142,7 +1142,7 @@ class Ingress:
 
 # Watermark
 
-FIXED, SILENT, NOTHING = 0, 1, 2
+FIXED, SILENT, NOTHING, REVIVING = 0, 1, 2, 3
 
 
 class Watermark:
@@ -1227,6 +1227,10 @@ class Watermark:
                 continue
             bound = value if bound is None else max(bound, value)
             update = max(cycle, reviving_until) if high else cycle + PIPE
+            # While the silent offer may still stand, the word's own bound can already be above it,
+            # so the high estimate takes the larger of the two from the cycle after the take on
+            if high and cycle < reviving_until:
+                changes.append((cycle + 1, REVIVING, bound))
             changes.append((update, FIXED, bound))
         if enabled and not silent:
             timeout = run.timeline_value(run.silent_timeout, last_word)
@@ -1279,7 +1283,9 @@ class Watermark:
             clipped = np.maximum(index, 0)
             mode = modes[clipped]
             offer = np.where(mode == FIXED, values[clipped],
-                             np.where(mode == SILENT, silent, NEG_INF))
+                             np.where(mode == SILENT, silent,
+                                      np.where(mode == REVIVING, np.maximum(silent, values[clipped]),
+                                               NEG_INF)))
             offer = np.where(index < 0, NEG_INF, offer)
             smallest = np.minimum(smallest, offer)
         return smallest
