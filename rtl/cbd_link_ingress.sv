@@ -1308,8 +1308,20 @@ module cbd_link_ingress
   a_stall_one_cycle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_start) stall_r |=> !stall_r);
 
+  // Each closed cycle lets a drop go within two cycles. A word that needs no order check can
+  // leave a gap first, so the drop may go before the gap of the stall.
+  int unsigned stall_wait_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_start || release_fire) begin
+      stall_wait_r <= 0;
+    end else if (stall_r || stall_wait_r != 0) begin
+      stall_wait_r <= stall_wait_r + 1;
+    end
+  end
+
   a_stall_gives_gap :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_start) stall_r |-> ##2 release_fire);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_start) stall_wait_r <= 2);
 
   a_item_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_start)
