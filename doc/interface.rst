@@ -975,11 +975,11 @@ for every word taken in the last 3 cycles before the stop, whatever the publishe
 
 A drop stamped at or after the local time 3 cycles after its take is held by its link's ingress, because
 the stop time is not known yet. It is counted within 36 cycles after local time reaches its stamp, and the
-frames as they stand then decide its frame and whether it is ``range``. At a stop, every drop still held is counted against the stop time
-within 24 cycles of the stop cycle, before its link's stream ends. For example, with the stop time at
-tick 1,000,000, an ``order`` drop taken at tick 990,000 and stamped at tick 995,000 is counted ``order``
-when local time passes 995,000, and one stamped at tick 1,000,010 is counted ``range`` in the last frame
-at the stop.
+frames as they stand then decide its frame and whether it is ``range``. At a stop, every drop still held
+is counted against the stop time within 24 cycles of the stop cycle, before its link's stream ends. For
+example, with the stop time at tick 1,000,000, an ``order`` drop taken at tick 990,000 and stamped at tick
+995,000 is counted ``order`` when local time passes 995,000, and one stamped at tick 1,000,010 is counted
+``range`` in the last frame at the stop.
 
 A held drop is counted in a cycle in which its link passes no single or heartbeat into its order check.
 A link that takes a single or heartbeat in every cycle leaves no such cycle, so its ingress then holds
