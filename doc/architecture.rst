@@ -117,17 +117,20 @@ cut every held drop goes that way at once, and the stop compare makes the ones a
 A link that sends a single or heartbeat in every cycle never leaves such a gap, so the scan keeps a due
 drop as its candidate, and after four cycles in its way we drop TREADY for one cycle. Two cycles later
 the missing word leaves the gap, and the drop goes. The detector only holds its word for that cycle, and
-each held drop costs at most one such cycle. With four drops due at once on a busy link the last one is
-filed 32 cycles after local time reaches its stamp (unit test ``ingress``), against the 36 cycles that
-the interface specification allows and ``a_held_drop_leaves`` checks.
+each held drop costs at most one such cycle. With four drops due at once on a busy link the last one
+reaches its lane 32 cycles after local time reaches its stamp (``ingress`` unit test, busy link). The
+interface specification allows 36, which is the 32 cycles in the store that ``a_held_drop_leaves``
+allows once a drop is due plus the four cycles to the lane.
 
-We did not remove the other exception, a drop that finds the store full and is filed at once. The store
-fills only with drops stamped ahead of local time, and a slot frees only once local time reaches a
-stamp, which can be 2^24 ticks (37 ms) away. Stalling the link until then would move those losses into
-the detector, where no frame record counts them, which is what the FIFO drops singles to avoid. The stall
+A drop that finds the store full is still filed at once, and so it keeps its outcome if a stop then
+falls before its stamp. The store fills only with drops stamped ahead of local time, and a slot frees
+only once local time reaches a stamp, which can be 2^24 ticks (37 ms) away. Stalling the link until then
+would move those losses into the detector, where no frame record counts them. A full FIFO drops singles
+rather than pushing back for the same reason. The stall
 would also have to start at the take, five cycles before the order check shows that a word is an ahead
-drop, so a full-rate link would need five more entries to run unstalled. A store large enough to
-never fill is not small either, so we keep the exception and the specification states it.
+drop, so every word in flight needs a free entry. A link at full rate would then need five entries more
+than it has drops held to run unstalled. A store large enough to never fill is not small either, so we
+keep the exception and the specification states it.
 
 Dead ticks are never held, and neither is a drop that found the store full. Either can already have been
 filed in the open frame after the frame of local time. Each ingress keeps a tally of those since the bank
