@@ -182,7 +182,9 @@ any background word due in the same cycle. They are held until taken like every 
 Every word taken is logged with the cycle of its handshake, and every refusal as a span from the first
 refused cycle to the last. The checker requires TREADY not decided low at every handshake and not
 decided high at every refused cycle, and each refused span must end at the handshake of the same word
-unless the run ends first.
+unless the run ends first. A refused span of one cycle may also be a cycle in which the ingress closed the
+port to file a held drop, and the checker takes it as such only when the link took a single or heartbeat
+in each of the cycles 6 to 3 before it.
 
 An AXI4-Stream checker (``cbd_axis_monitor``) is bound into ``cbd_top`` on every link. Its concurrent
 assertions require that TVALID never falls before the handshake, that TDATA is stable while TVALID is
