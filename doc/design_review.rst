@@ -304,5 +304,5 @@ logic against the specification. Each failing case is kept as a test.
      - serious
      - A due drop that meets a single or heartbeat four cycles in a row holds TREADY low for one cycle,
        so it is counted within 36 cycles of local time reaching its stamp (``a_held_drop_leaves``).
-     - ``ingress`` unit test (busy link)
+     - ``ingress`` unit test (busy link), ``busy_held_drops``
 

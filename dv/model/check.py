@@ -246,6 +246,7 @@ class Checker:
             return first == last and all((cycle - back, link) in timed for back in range(3, 7))
 
         wrong = []
+        closed = 0
         for first, link, value, last in self.observed.refused:
             if last < first:
                 wrong.append(f"refused span {first} to {last} on link {link} is empty")
@@ -258,14 +259,18 @@ class Checker:
                 wrong.append(f"word refused from {first} to {last} on link {link} was never "
                              "taken")
             for cycle in range(first, last + 1):
-                if self._port_state(cycle, link) is True and \
-                        not closed_for_drop(cycle, link, first, last):
+                if self._port_state(cycle, link) is not True:
+                    continue
+                if not closed_for_drop(cycle, link, first, last):
                     wrong.append(f"word at cycle {cycle} link {link} refused, TREADY should be "
                                  "high")
                     break
+                closed += 1
         for cycle, link, _ in self.stim.words:
             if self._port_state(cycle, link) is False:
                 wrong.append(f"word at cycle {cycle} link {link} taken, TREADY should be low")
+        if closed:
+            self.info.append(f"port closed for a held drop in {closed} cycles with a word offered")
         self.failures += wrong
 
     def _port_state(self, cycle, link):
