@@ -82,8 +82,8 @@ Link ingress
 ------------
 
 Each link has its own ingress. TREADY stays high while acquisition runs, apart from the odd cycle we take
-to file a held drop (below), so the detector is practically never stalled. A full FIFO drops singles (outcome ``overflow``) rather than pushing back. Heartbeats and epochs are never
-dropped. The newest heartbeat and the newest epoch wait in holding registers and go into the FIFO ahead of
+to file a held drop (below), so the detector is hardly ever stalled. A full FIFO drops singles (outcome
+``overflow``) rather than pushing back. Heartbeats and epochs are never dropped. The newest heartbeat and the newest epoch wait in holding registers and go into the FIFO ahead of
 any later word, and a newer heartbeat simply replaces a held one because it is the stronger promise.
 
 Time extension uses the local time base until the link's first epoch word, which matters when the time

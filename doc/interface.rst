@@ -87,7 +87,8 @@ Ports
    * - ``o_link_tready``
      - out
      - ``NUM_LINKS``
-     - Link ready. High while acquisition runs and the link is enabled
+     - Link ready. High while acquisition runs and the link is enabled, apart from single cycles for
+       held drops (see ingress rules)
    * - ``i_link_tdata``
      - in
      - ``NUM_LINKS`` x 64

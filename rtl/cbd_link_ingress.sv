@@ -1286,23 +1286,27 @@ module cbd_link_ingress
   // Every held drop leaves the store within HOLD_RELEASE_MAX cycles of local time reaching its
   // stamp, also on a link that takes a single or heartbeat in every cycle. Its lane event follows
   // four cycles later.
+  // Narrow saturating counters keep the proofs cheap
+  localparam int DUE_AGE_W = $clog2(HOLD_RELEASE_MAX + 2);
+  localparam logic [DUE_AGE_W-1:0] DUE_AGE_LIMIT = DUE_AGE_W'(HOLD_RELEASE_MAX);
+  localparam logic [DUE_AGE_W-1:0] DUE_AGE_TOP = DUE_AGE_W'(HOLD_RELEASE_MAX + 1);
+
   for (genvar e = 0; e < HOLD_DEPTH; e++) begin : g_hold_check
-    logic        [HOLD_TIME_W-1:0] due_diff;
-    int unsigned                   due_age_r;
+    logic [HOLD_TIME_W-1:0] due_diff;
+    logic [  DUE_AGE_W-1:0] due_age_r;
 
     assign due_diff = i_now[HOLD_TIME_W-1:0] - hold_time_r[e];
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n || i_start || !hold_valid_r[e] || due_diff[HOLD_TIME_W-1]) begin
-        due_age_r <= 0;
-      end else begin
-        due_age_r <= due_age_r + 1;
+        due_age_r <= '0;
+      end else if (due_age_r != DUE_AGE_TOP) begin
+        due_age_r <= due_age_r + 1'b1;
       end
     end
 
     a_held_drop_leaves :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n || i_start)
-        due_age_r <= HOLD_RELEASE_MAX);
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || i_start) due_age_r <= DUE_AGE_LIMIT);
   end
 
   a_stall_one_cycle :
@@ -1310,18 +1314,18 @@ module cbd_link_ingress
 
   // Each closed cycle lets a drop go within two cycles. A word that needs no order check can
   // leave a gap first, so the drop may go before the gap of the stall.
-  int unsigned stall_wait_r;
+  logic [1:0] stall_wait_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_start || release_fire) begin
-      stall_wait_r <= 0;
-    end else if (stall_r || stall_wait_r != 0) begin
-      stall_wait_r <= stall_wait_r + 1;
+      stall_wait_r <= '0;
+    end else if ((stall_r || stall_wait_r != '0) && stall_wait_r != 2'd3) begin
+      stall_wait_r <= stall_wait_r + 1'b1;
     end
   end
 
   a_stall_gives_gap :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_start) stall_wait_r <= 2);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_start) stall_wait_r != 2'd3);
 
   a_item_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_start)
