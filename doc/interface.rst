@@ -277,7 +277,10 @@ one case in three, and at 4096 it sends 171.
 A short ``SILENT_TIMEOUT`` asks more of the detectors. A link that sends no word for ``SILENT_TIMEOUT``
 cycles counts as silent until its next word revives it. If its last words are still waiting in its FIFO
 once its bound has fallen behind, it lags instead and can lose them as ``late``. Each detector should
-therefore send a heartbeat more often than every ``SILENT_TIMEOUT`` cycles.
+therefore send a heartbeat more often than every ``SILENT_TIMEOUT`` cycles, counted at the port. Words
+whose lag behind local time varies arrive less evenly than they were stamped. For example, heartbeats
+every 64 ticks with lags anywhere from 0 to 896 ticks can arrive 960 cycles apart, which needs
+``SILENT_TIMEOUT`` above 960.
 
 Merge order and the watermark
 -----------------------------

@@ -238,7 +238,9 @@ measured, and the share of the singles taken that were asserted. The ``latency_m
 ``.out`` file is the largest latency of every single whose links kept the premise, sorter stalls
 included, and the checker's ``latency`` directive compares it with the bound. The scenarios that carry
 it (``poisson_basic_*`` and ``throughput_ref_*``) therefore also require the sorter to keep up, and
-the probe then asserts the bound on each of those singles as well.
+the probe then asserts the bound on each of those singles as well. Their detectors lag each word by up to
+896 ticks at random, so a link's words can arrive 960 cycles apart. They write ``SILENT_TIMEOUT`` 1024,
+because at the reset value of 256 such links fall silent between words and few singles keep the premise.
 
 No port and no point named in the interface specification shows a single's outcome, because outcomes are
 only visible as counts in the frame records. We therefore observe the outcome event ports that feed the

@@ -73,7 +73,7 @@ module cbd_latency_probe
   settings_t       armed = SETTINGS_RESET;
   settings_t       active = SETTINGS_RESET;
   int              lateness = 1024;
-  int              silent_timeout = 4096;
+  int              silent_timeout = 256;
 
   cbd_tracked      by_key                  [logic       [MATCH_W-1:0]][$];
   cbd_tracked      by_link                 [NUM_LINKS]                [$];
@@ -341,7 +341,7 @@ module cbd_latency_probe
     armed = SETTINGS_RESET;
     active = SETTINGS_RESET;
     lateness = 1024;
-    silent_timeout = 4096;
+    silent_timeout = 256;
   endfunction
 
   function automatic bit behind(int link);
