@@ -81,10 +81,11 @@ sorter on narrow ages, as described below.
 Link ingress
 ------------
 
-Each link has its own ingress. TREADY stays high while acquisition runs, apart from the odd cycle we take
-to file a held drop (below), so the detector is hardly ever stalled. A full FIFO drops singles (outcome
-``overflow``) rather than pushing back. Heartbeats and epochs are never dropped. The newest heartbeat and the newest epoch wait in holding registers and go into the FIFO ahead of
-any later word, and a newer heartbeat simply replaces a held one because it is the stronger promise.
+Each link has its own ingress. TREADY stays high while acquisition runs, apart from the odd cycle we take to
+file a held drop (below), so the detector is hardly ever stalled. A full FIFO drops singles (outcome
+``overflow``) rather than pushing back. Heartbeats and epochs are never dropped. The newest heartbeat and
+the newest epoch wait in holding registers and go into the FIFO ahead of any later word, and a newer
+heartbeat simply replaces a held one because it is the stronger promise.
 
 Time extension uses the local time base until the link's first epoch word, which matters when the time
 base was set long before the start. The FIFO holds raw 64-bit words. The write side inserts an epoch word
@@ -122,15 +123,14 @@ reaches its lane 32 cycles after local time reaches its stamp (``ingress`` unit 
 interface specification allows 36, which is the 32 cycles in the store that ``a_held_drop_leaves``
 allows once a drop is due plus the four cycles to the lane.
 
-A drop that finds the store full is still filed at once, and so it keeps its outcome if a stop then
-falls before its stamp. The store fills only with drops stamped ahead of local time, and a slot frees
-only once local time reaches a stamp, which can be 2^24 ticks (37 ms) away. Stalling the link until then
-would move those losses into the detector, where no frame record counts them. A full FIFO drops singles
-rather than pushing back for the same reason. The stall
-would also have to start at the take, five cycles before the order check shows that a word is an ahead
-drop, so every word in flight needs a free entry. A link at full rate would then need five entries more
-than it has drops held to run unstalled. A store large enough to never fill is not small either, so we
-keep the exception and the specification states it.
+A drop that finds the store full is still filed at once, and so it keeps its outcome if a stop then falls
+before its stamp. The store fills only with drops stamped ahead of local time, and a slot frees only once
+local time reaches a stamp, which can be 2^24 ticks (37 ms) away. Stalling the link until then would move
+those losses into the detector, where no frame record counts them. A full FIFO drops singles rather than
+pushing back for the same reason. The stall would also have to start at the take, five cycles before the
+order check shows that a word is an ahead drop, so every word in flight needs a free entry. A link at full
+rate would then need five entries more than it has drops held to run unstalled. A store large enough to
+never fill is not small either, so we keep the exception and the specification states it.
 
 Dead ticks are never held, and neither is a drop that found the store full. Either can already have been
 filed in the open frame after the frame of local time. Each ingress keeps a tally of those since the bank
