@@ -209,9 +209,9 @@ requirements, the plan and the changed specification.
      - With the reset values of ``LATENESS`` and ``SILENT_TIMEOUT`` a lagging link freezes W long enough for
        healthy links at 8 Mcps to overflow.
      - minor
-     - The FIFO budget is stated in the specification with a worked example, which asks software for
-       ``SILENT_TIMEOUT`` 256. The reset values are unchanged (known issue).
-     - none
+     - The FIFO budget is stated in the specification with a worked example. ``SILENT_TIMEOUT`` resets to
+       256, which meets it with ``LATENESS`` at 1024.
+     - ``ctrl`` unit test, ``ctrl_header``, ``regs``
    * - R6
      - A stop before ``FRAME_START`` or exactly on a boundary had no stated last frame.
      - minor
@@ -244,7 +244,8 @@ Findings of the directed scenarios and the random sweep
 -------------------------------------------------------
 
 New top-level scenarios written from the specification alone, and a sweep of the random scenarios over new
-seeds and settings (see the verification document), found these. Each failing case is kept as a test.
+seeds and settings (see the verification document), found V1 to V6. V7 came from reading the held drop
+logic against the specification. Each failing case is kept as a test.
 
 .. list-table::
    :header-rows: 1
@@ -296,4 +297,12 @@ seeds and settings (see the verification document), found these. Each failing ca
      - minor
      - The simulation check holds only the closing bank's singles to the marker, as the proof does.
      - ``formal_sim_seed196``, the straddle run of the conservation simulation
+   * - V7
+     - A held drop left only in a cycle in which its link passed no single or heartbeat into its order
+       check, so a link that took a word in every cycle delayed it without bound, and it then counted
+       ``range`` in the nearest open frame.
+     - serious
+     - A due drop that meets a single or heartbeat four cycles in a row holds TREADY low for one cycle,
+       so it is counted within 36 cycles of local time reaching its stamp (``a_held_drop_leaves``).
+     - ``ingress`` unit test (busy link), ``busy_held_drops``
 

@@ -87,7 +87,8 @@ Ports
    * - ``o_link_tready``
      - out
      - ``NUM_LINKS``
-     - Link ready. High while acquisition runs and the link is enabled
+     - Link ready. High while acquisition runs and the link is enabled, apart from single cycles for
+       held drops (see ingress rules)
    * - ``i_link_tdata``
      - in
      - ``NUM_LINKS`` x 64
@@ -164,9 +165,10 @@ The block does not rely on the contract for safety. A link that breaks it loses 
 Ingress rules
 ~~~~~~~~~~~~~
 
-``o_link_tready`` is high whenever acquisition runs and the link is enabled, so a detector is never stalled.
-Outside a run, during reset and while a link is disabled, TREADY is low, so a word offered then is not
-taken and is counted nowhere. The detector holds it, and the ingress takes it in the first cycle TREADY is
+``o_link_tready`` is high whenever acquisition runs and the link is enabled, except for single cycles in
+which a link that sends in every cycle must make room for a held drop (see start and stop). Outside a run,
+during reset and while a link is disabled, TREADY is low, so a word offered then is not taken and is
+counted nowhere. The detector holds it, and the ingress takes it in the first cycle TREADY is
 high again, like any other word. Its time is extended against local time of that cycle, so a word held
 across a stop or a reset is usually counted as ``late``, ``order`` or ``range``.
 
@@ -266,17 +268,19 @@ full is lost as ``overflow``.
 
 As an example, take the rated 8 Mcps per link (0.0178 singles per cycle) with a heartbeat every 64 ticks
 (0.0156 per cycle), and healthy words that arrive at their own time, which is the worst case. The reset
-values (``LATENESS`` 1024, ``SILENT_TIMEOUT`` 4096) hold W for up to 5128 cycles, in which a healthy link
-sends 171 words on average, so the reset values do not meet the budget at the rated load. With
-``SILENT_TIMEOUT`` at 1024 a link sends 68.7 words on average and overflows in about one case in three.
-With ``SILENT_TIMEOUT`` at 256, W is held for at most 1288 cycles, in which a link sends 22.9 singles and
-20.1 heartbeats on average, 43 words in all. Filling the 70 entries then takes 50 singles, 5.6 standard
-deviations above the mean, so software should write ``SILENT_TIMEOUT`` 256 for the rated load.
+values (``LATENESS`` 1024, ``SILENT_TIMEOUT`` 256) hold W for at most 1288 cycles, in which a link sends
+22.9 singles and 20.1 heartbeats on average, 43 words in all. Filling the 70 entries then takes 50 singles,
+5.6 standard deviations above the mean, so the reset values meet the budget at the rated load. A longer
+timeout does not. With ``SILENT_TIMEOUT`` at 1024 a link sends 68.7 words on average and overflows in about
+one case in three, and at 4096 it sends 171.
 
 A short ``SILENT_TIMEOUT`` asks more of the detectors. A link that sends no word for ``SILENT_TIMEOUT``
 cycles counts as silent until its next word revives it. If its last words are still waiting in its FIFO
 once its bound has fallen behind, it lags instead and can lose them as ``late``. Each detector should
-therefore send a heartbeat more often than every ``SILENT_TIMEOUT`` cycles.
+therefore send a heartbeat more often than every ``SILENT_TIMEOUT`` cycles, counted at the port. Words
+whose lag behind local time varies arrive less evenly than they were stamped. For example, heartbeats
+every 64 ticks with lags anywhere from 0 to 896 ticks can arrive 960 cycles apart, which needs
+``SILENT_TIMEOUT`` above 960.
 
 Merge order and the watermark
 -----------------------------
@@ -535,7 +539,8 @@ acquisition is stopped makes L(c + 1) equal to ``TIME_SET``. A busy tick of cycl
 that contains L(c).
 
 Only the cycles of a run count, from the first cycle after the start takes effect (the cycle in which
-TREADY of the enabled links rises) to the cycle before the stop cycle (the first cycle with TREADY low).
+TREADY of the enabled links rises) to the cycle before the stop cycle (the first cycle in which the stop
+holds TREADY low).
 A cycle whose local time is before ``FRAME_START`` or at or after the stop time counts nowhere. A tick
 also counts nowhere when its frame is not open in its own cycle. That happens only when W lags the local
 time by more than the length of the frame before it, so that the frame has not opened yet, or when links
@@ -569,7 +574,7 @@ The silent ticks of a link follow its port alone. The reference cycle of cycle c
 before c in which the link took a word that restarts its silence timer (see silence), or the first cycle
 of the run if there is none. The link is silent in cycle c of a run when any of these holds:
 
-- its TREADY is low in c, because the link is disabled,
+- the link is disabled in c, so its TREADY is low,
 - c is more than ``SILENT_TIMEOUT`` cycles after the reference cycle,
 - the link was disabled in some cycle from the reference cycle to c.
 
@@ -797,7 +802,7 @@ next read of ``_HI`` returns.
    * - 0x034
      - ``SILENT_TIMEOUT``
      - RW
-     - 4096
+     - 256
      - [19:0] cycles, 64 or more
    * - 0x038
      - ``LATENESS``
@@ -951,8 +956,8 @@ nothing starts when ``FRAME_START`` is earlier than the local time of the cycle 
 effect (equal is accepted), or when the shadow set is invalid (see arming). TREADY rises one cycle after the
 start takes effect. Writing 1 while running has no effect.
 
-Writing 0 to ``ENABLE`` while running stops acquisition. The stop time is the local time of the first cycle
-with TREADY low. Every link's TREADY falls, the merge drains, any arm whose marker has not been inserted is cancelled, and the frame
+Writing 0 to ``ENABLE`` while running stops acquisition. The stop time is the local time of the stop cycle,
+the first cycle in which the stop holds TREADY low. Every link's TREADY falls, the merge drains, any arm whose marker has not been inserted is cancelled, and the frame
 that contains the stop time becomes the last frame. It ends at the stop time and its header is marked
 truncated. When its records have been written, ``STATUS`` returns to stopped and ``IRQ_STATUS.STOPPED`` is
 set. Writing 1 to ``ENABLE`` while stopping gets SLVERR, and writing 0 while stopped or stopping does
@@ -973,13 +978,20 @@ counts by the time given to it under ingress rules. The ingress decides this aga
 for every word taken in the last 3 cycles before the stop, whatever the published view shows by then.
 
 A drop stamped at or after the local time 3 cycles after its take is held by its link's ingress, because
-the stop time is not known yet. It is counted within 12 cycles after local time passes its stamp (later
-only while its link takes a single or heartbeat in every cycle), and the frames as they stand then decide
-its frame and whether it is ``range``. At a stop, every drop still held is counted against the stop time
-within 24 cycles of the stop cycle, before its link's stream ends. For example, with the stop time at
-tick 1,000,000, an ``order`` drop taken at tick 990,000 and stamped at tick 995,000 is counted ``order``
-when local time passes 995,000, and one stamped at tick 1,000,010 is counted ``range`` in the last frame
-at the stop.
+the stop time is not known yet. It is counted within 36 cycles after local time reaches its stamp, and the
+frames as they stand then decide its frame and whether it is ``range``. At a stop, every drop still held
+is counted against the stop time within 24 cycles of the stop cycle, before its link's stream ends. For
+example, with the stop time at tick 1,000,000, an ``order`` drop taken at tick 990,000 and stamped at tick
+995,000 is counted ``order`` when local time passes 995,000, and one stamped at tick 1,000,010 is counted
+``range`` in the last frame at the stop.
+
+A held drop is counted in a cycle in which its link passes no single or heartbeat into its order check.
+A link that takes a single or heartbeat in every cycle leaves no such cycle, so its ingress then holds
+TREADY low for one cycle. This happens in cycle c of a run only when the link took a single or heartbeat
+in each of the cycles c - 6 to c - 3 and local time has passed the stamp of a held drop. TREADY is never
+held low in two cycles in a row this way, and each such cycle lets one held drop be counted, so a link
+sees at most as many of them as it has drops held. For example, a link that takes 400 words in a row
+while 4 of its drops fall due loses 4 cycles of its port.
 
 Each link holds up to 4 such drops. A drop that finds 4 held is counted when its order check resolves, as
 if it were not ahead, and keeps the outcome and frame given to it then even when a stop comes before

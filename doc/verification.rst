@@ -182,7 +182,9 @@ any background word due in the same cycle. They are held until taken like every 
 Every word taken is logged with the cycle of its handshake, and every refusal as a span from the first
 refused cycle to the last. The checker requires TREADY not decided low at every handshake and not
 decided high at every refused cycle, and each refused span must end at the handshake of the same word
-unless the run ends first.
+unless the run ends first. A refused span of one cycle may also be a cycle in which the ingress closed the
+port to file a held drop, and the checker takes it as such only when the link took a single or heartbeat
+in each of the cycles 6 to 3 before it.
 
 An AXI4-Stream checker (``cbd_axis_monitor``) is bound into ``cbd_top`` on every link. Its concurrent
 assertions require that TVALID never falls before the handshake, that TDATA is stable while TVALID is
@@ -236,7 +238,9 @@ measured, and the share of the singles taken that were asserted. The ``latency_m
 ``.out`` file is the largest latency of every single whose links kept the premise, sorter stalls
 included, and the checker's ``latency`` directive compares it with the bound. The scenarios that carry
 it (``poisson_basic_*`` and ``throughput_ref_*``) therefore also require the sorter to keep up, and
-the probe then asserts the bound on each of those singles as well.
+the probe then asserts the bound on each of those singles as well. Their detectors lag each word by up to
+896 ticks at random, so a link's words can arrive 960 cycles apart. They write ``SILENT_TIMEOUT`` 1024,
+because at the reset value of 256 such links fall silent between words and few singles keep the premise.
 
 No port and no point named in the interface specification shows a single's outcome, because outcomes are
 only visible as counts in the frame records. We therefore observe the outcome event ports that feed the
@@ -335,7 +339,9 @@ fails the test. The scenario is then fixed, never the check.
      - Which frames and records must be in the output
 
 W is estimated twice, low and high, from the accepted words of every link, each link offering its last
-accepted time or, while silent or lagging, local time minus ``LATENESS``. A single is late when its time lies below
+accepted time or, while silent or lagging, local time minus ``LATENESS``. While a revived link may still be
+offering the silent bound, the high estimate takes the larger of that and the link's new words, because a
+healthy link revives with words well above the silent bound. A single is late when its time lies below
 the low estimate at its arrival, on time when it lies above the high one, and ambiguous otherwise. A
 single from a link that was awake and not lagging cannot be passed by W during its own trip, because its
 link holds W back. The same estimates give the window in which each frame closes and opens, the clearing of the armed
