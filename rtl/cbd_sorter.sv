@@ -149,6 +149,7 @@ module cbd_sorter
   stat_event_t                           p_stat_multiple;
 
   logic                                  d_full;
+  logic                                  d_live_full;
   logic                                  d_closing;
   logic                                  d_saturated;
   logic [WINDOW_DEPTH-1:0]               d_pairs;
@@ -366,10 +367,7 @@ module cbd_sorter
     end
   end
 
-  // A single can carry W far past the item before it, as the last single before a stop does,
-  // and then pulls in many delayed windows at once. Each window coming in first makes the open
-  // ones that end before its own start due, as they are no longer open by then. A move into a
-  // full buffer waits one cycle for that, so only a buffer full of open windows skips.
+  // A delayed window that falls due first makes the entries that end before its start due.
   assign pre_latch           = w_valid_r && head_due[0] && !latch;
   assign delayed_latch       = latch || pre_latch;
   assign delayed_latch_clock = latch ? w_item_r.clock_wmark : head[0].start;
@@ -379,12 +377,17 @@ module cbd_sorter
     if (!i_rst_n || i_start) begin
       full_checked_r <= 1'b0;
     end else begin
-      full_checked_r <= pre_latch && d_full && !move;
+      full_checked_r <= pre_latch && !move;
     end
   end
 
-  // One delay line entry moves per cycle, and the item waits while more are due.
-  assign delayed_wait = d_full && (d_closing || !full_checked_r);
+  // One delay line entry moves per cycle, and the item waits while more are due. d_full says
+  // whether the oldest entry, which the move would take, is open at the last start compared.
+  // When it is, or the buffer has no free entry, the move waits one cycle for the compares
+  // against its own start. It is then skipped if d_full still holds, or else waits for the
+  // oldest entry to close.
+  assign delayed_wait = ((d_full || d_live_full) && !full_checked_r) ||
+                        (!d_full && d_live_full && d_closing);
   assign move         = w_valid_r && head_due[0] && !delayed_wait;
   assign move_skip    = move && d_full;
   assign move_in      = move && !d_full;
@@ -424,7 +427,8 @@ module cbd_sorter
   assign delayed_open_due = past_window(due_clock, due_era, head[0].start, head[0].era,
                                         head[0].window);
 
-  // Prompt window
+  // Prompt window, which keeps no count of open windows for later ones
+  /* verilator lint_off PINCONNECTEMPTY */
   cbd_sorter_window #(
       .DEPTH    (WINDOW_DEPTH),
       .NUM_LINKS(NUM_LINKS),
@@ -451,7 +455,11 @@ module cbd_sorter
       .i_latch_era     (prompt_latch_era),
       .i_hold          (!close_room),
       .i_keep          (prompt_keep),
+      .i_probe         (1'b0),
+      .i_probe_clock   ('0),
+      .i_probe_era     ('0),
       .o_full          (p_full),
+      .o_open_full     (),
       .o_closing       (p_closing),
       .o_saturated     (p_saturated),
       .o_pairs         (p_pairs),
@@ -473,6 +481,7 @@ module cbd_sorter
       .o_stat_partner  (p_stat_partner),
       .o_stat_multiple (p_stat_multiple)
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   // Delayed window
   cbd_sorter_window #(
@@ -501,7 +510,11 @@ module cbd_sorter
       .i_latch_era     (delayed_latch_era),
       .i_hold          (!close_room),
       .i_keep          (delayed_keep),
-      .o_full          (d_full),
+      .i_probe         (head_valid[0]),
+      .i_probe_clock   (head[0].start),
+      .i_probe_era     (head[0].era),
+      .o_full          (d_live_full),
+      .o_open_full     (d_full),
       .o_closing       (d_closing),
       .o_saturated     (d_saturated),
       .o_pairs         (d_pairs),
@@ -654,6 +667,11 @@ module cbd_sorter
   a_apply_alone :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_start)
       w_valid_r && w_item_r.kind == ITEM_APPLY |-> !c_valid);
+
+  // Once checked, a move that is not skipped waits for room only while the oldest entry closes
+  a_delayed_room_on_the_way :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_start)
+      w_valid_r && head_due[0] && full_checked_r && !d_full && d_live_full |-> d_closing);
 
   a_no_window_event_clash :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_start)

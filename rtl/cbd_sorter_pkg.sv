@@ -96,6 +96,13 @@ package cbd_sorter_pkg;
     return (now_era != start_era) || (!distance[CLOCK_W-1] && distance > CLOCK_W'(window));
   endfunction
 
+  // Two or more era steps on, which puts a time at least one whole gap limit past the other
+  function automatic logic era_far(era_t now_era, era_t start_era);
+    era_t steps;
+    steps = now_era - start_era;
+    return steps[ERA_W-1];
+  endfunction
+
   // Number of set bits, summed as a tree
   localparam int ONES_IN = 64;
   localparam int ONES_W = $clog2(ONES_IN + 1);

@@ -2,7 +2,8 @@
 // Every entry is a single whose window is open. A joining single is tested against all entries
 // at once on the narrow stream clock, and entries close in order once a watermark has passed
 // them. A close takes three stages and the last one reads the entry's own outcome flags, which
-// every earlier close has written by then, before it frees the slot.
+// every earlier close has written by then, before it frees the slot. A delayed entry also counts
+// as open for the delayed windows behind it until one of them starts after its end.
 module cbd_sorter_window
   import cbd_pkg::*;
   import cbd_sorter_pkg::*;
@@ -41,8 +42,14 @@ module cbd_sorter_window
     input  logic                                i_hold,
     input  logic [DEPTH-1:0]                    i_keep,
 
+    // Start of the next delayed window in line
+    input  logic                                i_probe,
+    input  clock_t                              i_probe_clock,
+    input  era_t                                i_probe_era,
+
     // Occupancy
     output logic                                o_full,
+    output logic                                o_open_full,
     output logic                                o_closing,
     output logic                                o_saturated,
 
@@ -98,6 +105,7 @@ module cbd_sorter_window
   logic [DEPTH-1:0]                         paired_r;
   logic [DEPTH-1:0]                         geometry_r;
   logic [DEPTH-1:0]                         multiple_r;
+  logic [DEPTH-1:0]                         counted_r;
 
   logic [PTR_W-1:0]                         alloc_ptr_r;
   logic [PTR_W-1:0]                         issue_ptr_r;
@@ -144,6 +152,10 @@ module cbd_sorter_window
   counter_e                                 outcome;
   stat_kind_e                               pair_kind;
   logic                                     k2_flush;
+
+  // Windows still open for the delayed windows in line
+  logic [DEPTH-1:0]                         ended;
+  logic                                     open_far;
 
   // Spill of a full pair counter
   logic [DEPTH-1:0]                         saturated;
@@ -299,6 +311,33 @@ module cbd_sorter_window
     end
   end
 
+  // A delayed entry counts as open until the start of a later delayed window passes its end,
+  // whether or not it has closed. W can pass a window and close it before the windows that
+  // overlap it fall due, and those must still find it open.
+  always_comb begin
+    for (int entry = 0; entry < DEPTH; entry++) begin
+      ended[entry] = (i_probe && past_window(i_probe_clock, i_probe_era, start_r[entry],
+                                             era_r[entry], window_r[entry])) ||
+                     (i_latch && era_far(i_latch_era, era_r[entry]));
+    end
+  end
+
+  assign open_far = i_latch && era_far(i_latch_era, i_open_era);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_start) begin
+      counted_r <= '0;
+    end else begin
+      for (int entry = 0; entry < DEPTH; entry++) begin
+        if (!PROMPT && i_open && index_t'(entry) == tail) begin
+          counted_r[entry] <= !open_far;
+        end else if (ended[entry]) begin
+          counted_r[entry] <= 1'b0;
+        end
+      end
+    end
+  end
+
   assign unissued    = alloc_ptr_r - issue_ptr_r;
   assign issue_index = issue_ptr_r[INDEX_W-1:0];
   assign head_due    = (unissued != '0) && due_r[issue_index];
@@ -424,11 +463,12 @@ module cbd_sorter_window
                                 k2_member_r.hit.module_id, k2_member_r.slot, STAT_COUNT_W'(1));
   end
 
-  assign o_full    = (alloc_ptr_r - free_ptr_r) == PTR_W'(DEPTH);
-  assign o_closing = k1_valid_r || k2_valid_r || head_due;
-  assign o_members = member_r;
-  assign o_starts  = start_r;
-  assign o_live    = live_r;
+  assign o_full      = (alloc_ptr_r - free_ptr_r) == PTR_W'(DEPTH);
+  assign o_open_full = counted_r[tail];
+  assign o_closing   = k1_valid_r || k2_valid_r || head_due;
+  assign o_members   = member_r;
+  assign o_starts    = start_r;
+  assign o_live      = live_r;
 
   assign o_free        = k2_valid_r;
   assign o_free_index  = k2_index_r;
@@ -462,6 +502,15 @@ module cbd_sorter_window
   a_kept_entry_not_closing :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_start)
       (!k1_valid_r || !i_keep[k1_index_r]) && (!k2_valid_r || !i_keep[k2_index_r]));
+
+  // Entries are taken in turn, so the next one is the oldest and must have stopped counting
+  a_open_not_counted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_start)
+      i_open |-> !counted_r[tail]);
+
+  a_prompt_counts_nothing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_start)
+      PROMPT |-> counted_r == '0);
 
   a_no_count_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_start)

@@ -261,6 +261,7 @@ module tb_cbd_sorter;
     Member           prompt[$];
     Member           delayed[$];
     Member           line[$];
+    longint unsigned delayed_ends[$];
     settings_s       set;
     bit              have_push;
     longint unsigned last_start;
@@ -360,16 +361,22 @@ module tb_cbd_sorter;
       close_delayed(bound);
     endfunction
 
-    // A window that ends before the next one starts is no longer open when that one is due
+    // A window that ends before the next one starts is no longer open when that one is due. It
+    // still counts as open until then, even when W has passed and closed it, and as with the
+    // closes, one still open holds back those behind it.
     function void move(longint unsigned standing);
       Member m;
       m = line.pop_front();
       close_delayed(m.start);
-      if (delayed.size() == WINDOW_DEPTH) begin
+      while (delayed_ends.size() != 0 && delayed_ends[0] < m.start) begin
+        void'(delayed_ends.pop_front());
+      end
+      if (delayed_ends.size() == WINDOW_DEPTH) begin
         add_event(2, CNT_DELAY_SKIP, m.s);
       end else begin
         m.policy = set.policy;
         delayed.push_back(m);
+        delayed_ends.push_back(m.start + longint'(m.window));
         close_delayed(standing);
       end
     endfunction
@@ -948,8 +955,8 @@ module tb_cbd_sorter;
     run_case(10, 1);
   endtask
 
-  // The delayed buffer fills, then a watermark passes its oldest windows just before more
-  // windows are due, so the moves wait for those closes instead of skipping
+  // The delayed buffer fills, then watermarks pass and close its oldest windows before the rest
+  // fall due. The rest start before those end, so they still find 32 open windows and are skipped.
   task automatic case_delayed_wait();
     longint unsigned t;
     stim = new("delayed_wait", plain_settings(200, 2000, POLICY_HIGHEST), ORIGIN, 45);
@@ -976,6 +983,24 @@ module tb_cbd_sorter;
       stim.single(t + longint'(index * 300), index % NUM_LINKS);
     end
     stim.single(t + 40000, 2);
+    stim.finish();
+    run_case(0);
+  endtask
+
+  // One watermark step passes a full delayed buffer and the windows due after it. W closes the
+  // first 32 at once, but the windows starting at or before their end (offsets 100, 101 and 1024)
+  // must still find them open and are skipped, and those starting after it (1025, 1030) open.
+  task automatic case_delayed_step();
+    longint unsigned t;
+    stim = new("delayed_step", plain_settings(1024, DELAY_250NS, POLICY_HIGHEST), ORIGIN, 63);
+    t = ORIGIN;
+    for (int index = 0; index < WINDOW_DEPTH; index++) stim.single(t, index % NUM_LINKS);
+    stim.single(t + 100, 3);
+    stim.single(t + 101, 4);
+    stim.single(t + 1024, 5);
+    stim.single(t + 1025, 6);
+    stim.single(t + 1030, 7);
+    stim.wmark(t + longint'(DELAY_250NS) + 4000);
     stim.finish();
     run_case(0);
   endtask
@@ -1337,6 +1362,7 @@ module tb_cbd_sorter;
     case_delayed_full();
     case_delayed_wait();
     case_far_single();
+    case_delayed_step();
     case_prompt_edge();
     case_line_full();
     case_delay_decrease();
