@@ -458,6 +458,7 @@ module cbd_sorter
       .i_probe         (1'b0),
       .i_probe_clock   ('0),
       .i_probe_era     ('0),
+      .i_item_done     (1'b0),
       .o_full          (p_full),
       .o_open_full     (),
       .o_closing       (p_closing),
@@ -513,6 +514,7 @@ module cbd_sorter
       .i_probe         (head_valid[0]),
       .i_probe_clock   (head[0].start),
       .i_probe_era     (head[0].era),
+      .i_item_done     (latch),
       .o_full          (d_live_full),
       .o_open_full     (d_full),
       .o_closing       (d_closing),
@@ -672,6 +674,9 @@ module cbd_sorter
   a_delayed_room_on_the_way :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_start)
       w_valid_r && head_due[0] && full_checked_r && !d_full && d_live_full |-> d_closing);
+
+  a_skip_after_check :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_start) move_skip |-> full_checked_r);
 
   a_no_window_event_clash :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_start)

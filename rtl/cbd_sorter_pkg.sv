@@ -96,11 +96,10 @@ package cbd_sorter_pkg;
     return (now_era != start_era) || (!distance[CLOCK_W-1] && distance > CLOCK_W'(window));
   endfunction
 
-  // Two or more era steps on, which puts a time at least one whole gap limit past the other
-  function automatic logic era_far(era_t now_era, era_t start_era);
-    era_t steps;
-    steps = now_era - start_era;
-    return steps[ERA_W-1];
+  // For a time that never lies before the start, so the whole clock range counts forwards
+  function automatic logic past_end(clock_t now, era_t now_era, clock_t start, era_t start_era,
+                                    logic [WINDOW_W-1:0] window);
+    return (now_era != start_era) || (clock_since(now, start) > CLOCK_W'(window));
   endfunction
 
   // Number of set bits, summed as a tree

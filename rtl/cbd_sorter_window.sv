@@ -42,10 +42,11 @@ module cbd_sorter_window
     input  logic                                i_hold,
     input  logic [DEPTH-1:0]                    i_keep,
 
-    // Start of the next delayed window in line
+    // Start of the next delayed window in line, and the end of an item
     input  logic                                i_probe,
     input  clock_t                              i_probe_clock,
     input  era_t                                i_probe_era,
+    input  logic                                i_item_done,
 
     // Occupancy
     output logic                                o_full,
@@ -155,7 +156,6 @@ module cbd_sorter_window
 
   // Windows still open for the delayed windows in line
   logic [DEPTH-1:0]                         ended;
-  logic                                     open_far;
 
   // Spill of a full pair counter
   logic [DEPTH-1:0]                         saturated;
@@ -313,16 +313,16 @@ module cbd_sorter_window
 
   // A delayed entry counts as open until the start of a later delayed window passes its end,
   // whether or not it has closed. W can pass a window and close it before the windows that
-  // overlap it fall due, and those must still find it open.
+  // overlap it fall due, and those must still find it open. They all move before the stage
+  // finishes the next item, so an entry already due then stops counting. That keeps every
+  // compare with a start within the stream clock range.
   always_comb begin
     for (int entry = 0; entry < DEPTH; entry++) begin
-      ended[entry] = (i_probe && past_window(i_probe_clock, i_probe_era, start_r[entry],
-                                             era_r[entry], window_r[entry])) ||
-                     (i_latch && era_far(i_latch_era, era_r[entry]));
+      ended[entry] = (i_probe && past_end(i_probe_clock, i_probe_era, start_r[entry],
+                                          era_r[entry], window_r[entry])) ||
+                     (i_item_done && due_r[entry]);
     end
   end
-
-  assign open_far = i_latch && era_far(i_latch_era, i_open_era);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_start) begin
@@ -330,7 +330,7 @@ module cbd_sorter_window
     end else begin
       for (int entry = 0; entry < DEPTH; entry++) begin
         if (!PROMPT && i_open && index_t'(entry) == tail) begin
-          counted_r[entry] <= !open_far;
+          counted_r[entry] <= 1'b1;
         end else if (ended[entry]) begin
           counted_r[entry] <= 1'b0;
         end

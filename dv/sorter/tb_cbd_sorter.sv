@@ -1005,6 +1005,21 @@ module tb_cbd_sorter;
     run_case(0);
   endtask
 
+  // A full delayed buffer, then W moves on in steps below the gap limit, so the era stays put
+  // while the stream clock goes round more than once. The windows of the next singles must not
+  // find the old ones still open.
+  task automatic case_delayed_quiet();
+    longint unsigned t;
+    stim = new("delayed_quiet", plain_settings(1024, DELAY_250NS, POLICY_DISCARD), ORIGIN, 65);
+    t = ORIGIN;
+    for (int index = 0; index < WINDOW_DEPTH; index++) stim.single(t + longint'(index * 8), index);
+    for (int step = 1; step <= 15; step++) stim.wmark(t + longint'(step * 30000));
+    t += 462144;
+    for (int index = 0; index < 4; index++) stim.single(t + longint'(index * 8), index + 5);
+    stim.finish();
+    run_case(0);
+  endtask
+
   // The oldest window of a full prompt buffer ends one unit before the next arrival, with no
   // watermark between them, so the arrival waits for that close instead of getting window_full
   task automatic case_prompt_edge();
@@ -1363,6 +1378,7 @@ module tb_cbd_sorter;
     case_delayed_wait();
     case_far_single();
     case_delayed_step();
+    case_delayed_quiet();
     case_prompt_edge();
     case_line_full();
     case_delay_decrease();
