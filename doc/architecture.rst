@@ -201,6 +201,30 @@ on the live singles. A delayed window that cannot open (delay line full, delayed
 decreased ``DELAY``) is skipped and counted. The stream never waits for it, because W travels with the
 stream and a stall there would never end.
 
+Whether the delayed buffer is full is judged at the window's own start, not by which entries have closed.
+One W step can pass several delayed windows, and W then closes the first ones before the later ones fall
+due. A later window that starts before such a window ends must still find it open. Each delayed entry
+therefore has a flag that says it still counts as open. The flag is set when the window moves in and
+cleared by a registered compare, in every entry and every cycle, of its end with the start of the window
+at the head of the delay line. The close does not touch it. Entries are taken in turn, so a move only
+needs the flag of the entry it would take, the oldest. When that flag is set or no entry is free, the move
+waits one cycle for the compares against its own start. It is then skipped if the flag is still set, and
+otherwise waits for the oldest entry to close, which it does because its end lies before the start.
+
+For example, take 16 delayed windows that start at T + ``DELAY`` and end 8 ticks later in a 16-entry
+buffer. A window starting 2 ticks later is skipped and one starting 9 ticks later opens, even when a single
+heartbeat has moved W past all of them.
+
+The head compare works on the narrow stream clock, which repeats every 2^18 units (about 4.6 us), so a flag
+must not wait long for a start that passes its end. We therefore also clear it when the window stage
+finishes an item while the entry is already due. The entry's end then lies behind the W that the item
+started from, so every window that could start before the end has moved in or been skipped during that
+item. This keeps every compare within the clock range.
+
+Ends normally come in the order the windows opened. After an apply that shortens ``WINDOW`` a window can
+end before the one opened ahead of it, and the move still looks only at the oldest entry. It can then skip
+a window although the buffer holds one that has ended, which the specification would not.
+
 Pair records go through a record queue that sends one record per cycle to the DMA and never waits for
 it. Under all pairs a single can pair with every open prompt and delayed window at once, so we don't build
 its records when it arrives. The queue takes the arrival as one entry, holding the window entry flags of

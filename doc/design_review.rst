@@ -281,8 +281,12 @@ seeds and settings (see the verification document), found these. Each failing ca
      - Delayed windows that fall due within one W step are judged by W rather than by their times, so
        ``delay_skip`` can depend on how W advances.
      - minor
-     - Not fixed (known issue). It needs a registered per-entry compare in the window stage.
-     - ``window_full_edge``, ``window_full_small`` (known)
+     - Each delayed entry keeps a flag that it is still open, cleared by a registered compare of its end
+       with the start of the next delayed window, or once it is due and the window stage finishes an
+       item, but not by its close. A move looks at the flag of the oldest entry, which it would take,
+       and when in doubt waits one cycle for the compares against its own start.
+     - ``window_full_edge``, ``window_full_small``, ``dense_partners_above``, ``sorter`` unit test
+       (delayed step, delayed quiet)
    * - V5
      - The models had to assume that a single waiting too far ahead at a stop lies after the stop time,
        and that a lagging leaf may offer its silent bound while its FIFO still holds words.
