@@ -3,7 +3,7 @@
 // at once on the narrow stream clock, and entries close in order once a watermark has passed
 // them. A close takes three stages and the last one reads the entry's own outcome flags, which
 // every earlier close has written by then, before it frees the slot. A delayed entry also counts
-// as open for the delayed windows behind it until one of them starts after its end.
+// as open for the delayed windows behind it until none of them can start before its end.
 module cbd_sorter_window
   import cbd_pkg::*;
   import cbd_sorter_pkg::*;
