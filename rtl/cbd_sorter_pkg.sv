@@ -96,6 +96,12 @@ package cbd_sorter_pkg;
     return (now_era != start_era) || (!distance[CLOCK_W-1] && distance > CLOCK_W'(window));
   endfunction
 
+  // For a time that never lies before the start, so the whole clock range counts forwards
+  function automatic logic past_end(clock_t now, era_t now_era, clock_t start, era_t start_era,
+                                    logic [WINDOW_W-1:0] window);
+    return (now_era != start_era) || (clock_since(now, start) > CLOCK_W'(window));
+  endfunction
+
   // Number of set bits, summed as a tree
   localparam int ONES_IN = 64;
   localparam int ONES_W = $clog2(ONES_IN + 1);
