@@ -1255,6 +1255,66 @@ module cbd_link_ingress
       o_item_valid && !i_item_ready |=> o_item_valid && $stable(
       o_item
   ));
+
 `endif
+
+  // Induction invariants. The proof front end defines SYNTHESIS, so these sit in a block of their
+  // own, and the proofs check them as immediate assertions, which hold in the same cycle.
+`ifndef SYNTHESIS
+  `define CBD_INGRESS_INVARIANTS
+`elsif FORMAL
+  `define CBD_INGRESS_INVARIANTS
+`endif
+
+`ifdef CBD_INGRESS_INVARIANTS
+  logic fifo_state_ok;
+  logic output_state_ok;
+  logic held_kinds_ok;
+  logic candidate_held_ok;
+  logic release_gap_ok;
+  logic extended_timed;
+  logic compare_timed_word;
+
+  assign fifo_state_ok = count_r <= FIFO_FULL_COUNT && full_r == (count_r == FIFO_FULL_COUNT) &&
+      wr_ptr_r == rd_ptr_r + PTR_W'(count_r);
+  assign output_state_ok = out_valid == (out_count != '0) && (!read_pending_r || out_ready) &&
+      out_count + OUT_COUNT_W'(read_pending_r) <= OUT_COUNT_W'(OUT_DEPTH);
+  assign held_kinds_ok =
+      (!single_held_r || word_kind_e'(single_word_r[WORD_W-1:WORD_W-2]) == WORD_SINGLE) &&
+      (!heartbeat_held_r || word_kind_e'(heartbeat_word_r[WORD_W-1:WORD_W-2]) == WORD_HEARTBEAT);
+  assign candidate_held_ok = !candidate_valid_r || hold_valid_r[candidate_index_r];
+
+  // A released drop travels in a gap of the order check pipeline
+  assign extended_timed = extended_valid_r &&
+      word_kind_e'(extended_word_r[WORD_W-1:WORD_W-2]) inside {WORD_SINGLE, WORD_HEARTBEAT};
+  assign compare_timed_word = compare_valid_r && compare_kind inside {WORD_SINGLE, WORD_HEARTBEAT};
+  assign release_gap_ok = !((release_valid_r && extended_timed) ||
+                             (release_compare_r && compare_timed_word) ||
+                             (release_resolve_r && (resolve_single || resolve_heartbeat)));
+
+`ifdef FORMAL
+  always_comb begin
+    if (i_rst_n) begin
+      a_fifo_state : assert (fifo_state_ok);
+      a_output_state : assert (output_state_ok);
+      a_held_kinds : assert (held_kinds_ok);
+      a_candidate_held : assert (candidate_held_ok);
+      a_release_gap : assert (release_gap_ok);
+    end
+  end
+`else
+  a_fifo_state :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) fifo_state_ok);
+  a_output_state :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) output_state_ok);
+  a_held_kinds :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) held_kinds_ok);
+  a_candidate_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) candidate_held_ok);
+  a_release_gap :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) release_gap_ok);
+`endif
+`endif
+  `undef CBD_INGRESS_INVARIANTS
 
 endmodule

@@ -299,4 +299,44 @@ module cbd_merge_leaf
       o_valid && o_item.kind == MERGE_END |-> count == '0);
 `endif
 
+  // Induction invariants, read by the proofs as immediate assertions
+`ifndef SYNTHESIS
+  `define CBD_LEAF_INVARIANTS
+`elsif FORMAL
+  `define CBD_LEAF_INVARIANTS
+`endif
+
+`ifdef CBD_LEAF_INVARIANTS
+  logic stage1_current;
+  logic stage2_current;
+  logic queue_ok;
+  logic stages_ok;
+
+  // Entries judged in the current generation and not yet committed sit in the two stages
+  assign stage1_current = stage1_valid_r && stage1_queued_r && stage1_generation_r == generation_r;
+  assign stage2_current = stage2_valid_r && stage2_queued_r && stage2_generation_r == generation_r;
+  assign queue_ok = count <= PTR_W'(DEPTH) && (!ready_r || count < PTR_W'(DEPTH)) &&
+      PTR_W'(eval_ptr_r - head_ptr_r) <= count;
+  assign stages_ok =
+      PTR_W'(eval_ptr_r - head_ptr_r) == PTR_W'(stage1_current) + PTR_W'(stage2_current) &&
+      (!stage2_current || stage2_index_r == head_ptr_r[INDEX_W-1:0]) &&
+      (!stage1_current || stage1_index_r == INDEX_W'(head_ptr_r + PTR_W'(stage2_current))) &&
+      !(stage2_current && stage1_valid_r && stage1_queued_r && !stage1_current);
+
+`ifdef FORMAL
+  always_comb begin
+    if (i_rst_n) begin
+      a_queue_state : assert (queue_ok);
+      a_stages_state : assert (stages_ok);
+    end
+  end
+`else
+  a_queue_state :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) queue_ok);
+  a_stages_state :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) stages_ok);
+`endif
+`endif
+  `undef CBD_LEAF_INVARIANTS
+
 endmodule

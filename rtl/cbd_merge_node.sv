@@ -141,4 +141,34 @@ module cbd_merge_node
       o_valid && !fire && o_item.kind == MERGE_SINGLE |=> o_valid);
 `endif
 
+  // Induction invariants, read by the proofs as immediate assertions
+`ifndef SYNTHESIS
+  `define CBD_NODE_INVARIANTS
+`elsif FORMAL
+  `define CBD_NODE_INVARIANTS
+`endif
+
+`ifdef CBD_NODE_INVARIANTS
+  logic [SIDES-1:0] queue_ok;
+
+  for (genvar side = 0; side < SIDES; side++) begin : g_queue_check
+    assign queue_ok[side] = count_r[side] <= QUEUE_COUNT_W'(QUEUE_DEPTH) &&
+        (!ready_r[side] || count_r[side] < QUEUE_COUNT_W'(QUEUE_DEPTH)) &&
+        (!ready_replace_r[side] || count_r[side] < QUEUE_COUNT_W'(QUEUE_DEPTH) ||
+         g_queue[side].entry_r[1].kind == MERGE_BOUND);
+  end
+
+`ifdef FORMAL
+  always_comb begin
+    if (i_rst_n) begin
+      a_queue_state : assert (queue_ok == '1);
+    end
+  end
+`else
+  a_queue_state :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) queue_ok == '1);
+`endif
+`endif
+  `undef CBD_NODE_INVARIANTS
+
 endmodule

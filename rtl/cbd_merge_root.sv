@@ -690,4 +690,37 @@ module cbd_merge_root
       late_event |-> ##3 o_event.valid);
 `endif
 
+  // Induction invariants, read by the proofs as immediate assertions
+`ifndef SYNTHESIS
+  `define CBD_ROOT_INVARIANTS
+`elsif FORMAL
+  `define CBD_ROOT_INVARIANTS
+`endif
+
+`ifdef CBD_ROOT_INVARIANTS
+  logic decide_ok;
+  logic output_ok;
+
+  assign decide_ok = decide_count_r <= 2'(DECIDE_DEPTH) &&
+      (!decide_space_r || decide_count_r < 2'(DECIDE_DEPTH));
+  assign output_ok = 3'(out_count) + 3'(post1_emit_r) + 3'(post2_emit_r) <= 3'(OUT_DEPTH) &&
+      (!post2_emit_r || out_ready) && !(post1_emit_r && post1_late_r) &&
+      !(post2_emit_r && post2_late_r);
+
+`ifdef FORMAL
+  always_comb begin
+    if (queue_rst_n) begin
+      a_decide_state : assert (decide_ok);
+      a_output_credit : assert (output_ok);
+    end
+  end
+`else
+  a_decide_state :
+  assert property (@(posedge i_clk) disable iff (!queue_rst_n) decide_ok);
+  a_output_credit :
+  assert property (@(posedge i_clk) disable iff (!queue_rst_n) output_ok);
+`endif
+`endif
+  `undef CBD_ROOT_INVARIANTS
+
 endmodule

@@ -100,6 +100,43 @@ module cbd_fifo #(
 
   a_count_in_range :
   assert property (disable iff (!i_rst_n) 32'(o_count) <= DEPTH);
+
 `endif
+
+  // Induction invariants, read by the proofs as immediate assertions
+`ifndef SYNTHESIS
+  `define CBD_FIFO_INVARIANTS
+`elsif FORMAL
+  `define CBD_FIFO_INVARIANTS
+`endif
+
+`ifdef CBD_FIFO_INVARIANTS
+  logic [COUNT_WIDTH:0] rd_ptr_ahead;
+  logic [COUNT_WIDTH:0] rd_ptr_wrapped;
+  logic                 count_ok;
+  logic                 pointers_ok;
+
+  assign rd_ptr_ahead = (COUNT_WIDTH + 1)'(rd_ptr_r) + (COUNT_WIDTH + 1)'(count_r);
+  assign rd_ptr_wrapped = (rd_ptr_ahead >= (COUNT_WIDTH + 1)'(DEPTH)) ?
+      rd_ptr_ahead - (COUNT_WIDTH + 1)'(DEPTH) : rd_ptr_ahead;
+  assign count_ok = 32'(count_r) <= DEPTH && valid_r == (count_r != '0) &&
+      !(ready_r && count_r == FULL_COUNT);
+  assign pointers_ok = 32'(rd_ptr_r) < DEPTH && 32'(wr_ptr_r) == 32'(rd_ptr_wrapped);
+
+`ifdef FORMAL
+  always_comb begin
+    if (i_rst_n) begin
+      a_count_bounded : assert (count_ok);
+      a_pointer_distance : assert (pointers_ok);
+    end
+  end
+`else
+  a_count_bounded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) count_ok);
+  a_pointer_distance :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pointers_ok);
+`endif
+`endif
+  `undef CBD_FIFO_INVARIANTS
 
 endmodule
