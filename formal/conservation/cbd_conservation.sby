@@ -9,8 +9,14 @@
 # merge          at most one release or late event per single, slot of its own frame when in range
 # ingress        every single, order drop and dead-tick event matched one for one, in order
 # *_reach        the outcomes and markers those checks talk about do occur within the same depth
+# ingress_mark   by induction, so in every trace: a marked single taken at the link port sits in
+#                exactly one place of the ingress until it leaves, and leaves once
+# ingress_drain_reach  a drained ingress with every queue empty after traffic
 
 [tasks]
+ingress_drain_reach drain_cut btormc
+ingress_mark mark_cut bitwuzla
+ingress_mark_reach mark_cut btormc
 merge_reach merge_cut yices
 ingress ingress_cut abc
 merge merge_cut abc
@@ -37,17 +43,26 @@ merge_reach: mode cover
 merge_reach: depth 17
 ingress_reach: mode cover
 ingress_reach: depth 16
+ingress_mark: mode prove
+ingress_mark: depth 1
+ingress_mark_reach: mode cover
+ingress_mark_reach: depth 16
+ingress_drain_reach: mode cover
+ingress_drain_reach: depth 40
 
 [engines]
 abc: abc bmc3
 yices: smtbmc yices
 bitwuzla: smtbmc bitwuzla
+btormc: btor btormc
 
 [script]
 chain_cut: read_slang -DFORMAL -G IN_ORDER=0 -G TICK_SPAN_W=15 -G FRAME_CHECKS=0 -f chain.f --top formal_cbd_conservation
 sorter_cut: read_slang -DFORMAL -G TICK_SPAN_W=15 -f sorter.f --top formal_cbd_conservation_sorter
 merge_cut: read_slang -DFORMAL -G TICK_SPAN_W=15 -f merge.f --top formal_cbd_conservation_merge
 ingress_cut: read_slang -DFORMAL -G TICK_SPAN_W=15 -f ingress.f --top formal_cbd_conservation_ingress
+mark_cut: read_slang -DFORMAL -G TICK_SPAN_W=15 -G MATCH_CHECKS=0 -f ingress.f --top formal_cbd_conservation_ingress
+drain_cut: read_slang -DFORMAL -G TICK_SPAN_W=15 -G DRAIN_COVER=1 -f ingress.f --top formal_cbd_conservation_ingress
 prep -auto-top
 
 [files]

@@ -9,7 +9,9 @@ module formal_cbd_conservation_ingress
     parameter int OFFSET_W = 18,
     parameter int QUIET_CYCLES = 32,
     parameter logic [FRAME_LEN_W-1:0] LENGTH_MIN = 40'd512,
-    parameter int TICK_SPAN_W = 0
+    parameter int TICK_SPAN_W = 0,
+    parameter bit MATCH_CHECKS = 1'b1,
+    parameter bit DRAIN_COVER = 1'b0
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -396,7 +398,180 @@ module formal_cbd_conservation_ingress
     end
   end
 
+  // Singles inside the ingress. Every single taken and not yet out as an item or a drop sits in
+  // one of these places, which simulation checks by count in every cycle.
+  localparam int INSIDE_W = 8;
+  localparam int RAM_DEPTH = 64;
+
+  function automatic logic single_word(logic [63:0] word);
+    return word_kind_e'(word[63:62]) == WORD_SINGLE;
+  endfunction
+
+  logic [INSIDE_W-1:0] singles_inside;
+  logic [INSIDE_W-1:0] pending_r;
+
+  always_comb begin
+    logic [5:0] ram_offset;
+    logic       out_offset;
+    link_item_t out_item;
+
+    // Order check pipeline and the park slot
+    singles_inside = INSIDE_W'(u_ingress.in_valid_r && single_word(u_ingress.in_word_r));
+    singles_inside += INSIDE_W'(u_ingress.decode_valid_r && single_word(u_ingress.decode_word_r));
+    singles_inside += INSIDE_W'(u_ingress.extended_valid_r &&
+                                single_word(u_ingress.extended_word_r));
+    singles_inside += INSIDE_W'(u_ingress.compare_valid_r && single_word(u_ingress.compare_word_r));
+    singles_inside += INSIDE_W'(u_ingress.resolve_valid_r && single_word(u_ingress.resolve_word_r));
+    singles_inside += INSIDE_W'(u_ingress.single_held_r);
+
+    // FIFO RAM, its read register and the output queue
+    for (int entry = 0; entry < RAM_DEPTH; entry++) begin
+      ram_offset = 6'(entry) - u_ingress.rd_ptr_r;
+      singles_inside += INSIDE_W'({1'b0, ram_offset} < u_ingress.count_r &&
+                          single_word(u_ingress.u_fifo_ram.g_flops.mem_r[entry]));
+    end
+    singles_inside += INSIDE_W'(u_ingress.read_pending_r && single_word(u_ingress.rd_data));
+    for (int entry = 0; entry < 2; entry++) begin
+      out_offset = 1'(entry) - u_ingress.u_out.rd_ptr_r;
+      out_item = u_ingress.u_out.entries_r[entry];
+      singles_inside += INSIDE_W'({1'b0, out_offset} < u_ingress.u_out.count_r &&
+                                  out_item.is_single);
+    end
+
+    // Drops on their way out, held ones included
+    singles_inside += INSIDE_W'(u_ingress.drop_valid_r);
+    for (int entry = 0; entry < 4; entry++) begin
+      singles_inside += INSIDE_W'(u_ingress.hold_valid_r[entry]);
+    end
+    singles_inside += INSIDE_W'(u_ingress.release_valid_r) +
+        INSIDE_W'(u_ingress.release_compare_r) + INSIDE_W'(u_ingress.release_resolve_r);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pending_r <= '0;
+    end else begin
+      pending_r <= pending_r + INSIDE_W'(take && word_kind == WORD_SINGLE) - INSIDE_W'(single_out) -
+          INSIDE_W'(drop_out);
+    end
+  end
+
+  // Marked single. The induction proof follows one single, marked by its crystal, instead of
+  // counting all of them, because a count over the 64 RAM entries is too hard for the solver.
+  // While inside, the marked single sits in exactly one place. Drops carry no crystal, so we
+  // follow the marked single along the drop path ourselves.
+  localparam logic [CRYSTAL_W-1:0] MARK = '1;
+
+  function automatic logic marked_word(logic [63:0] word);
+    return single_word(word) && word[60:50] == MARK;
+  endfunction
+
+  logic       mark_take;
+  logic       mark_resolve;
+  logic       mark_single_out;
+  logic       mark_drop_out;
+  logic [1:0] marks_r;
+  logic [1:0] mark_outs_r;
+  logic       mark_drop_r;
+  logic [3:0] mark_hold_r;
+  logic [2:0] mark_release_r;
+  logic       mark_ram_r;
+  logic [5:0] mark_ram_index_r;
+  logic [4:0] mark_places;
+  logic       mark_ram_ok;
+
+  assign mark_take = take && word_kind == WORD_SINGLE && tdata[60:50] == MARK;
+  assign mark_resolve = u_ingress.resolve_valid_r && marked_word(u_ingress.resolve_word_r);
+  assign mark_single_out = single_out && item.single.crystal == MARK;
+  assign mark_drop_out = drop_out && mark_drop_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      marks_r     <= '0;
+      mark_outs_r <= '0;
+    end else begin
+      if (mark_take && marks_r != 2'd3) begin
+        marks_r <= marks_r + 2'd1;
+      end
+      if ((mark_single_out || mark_drop_out) && mark_outs_r != 2'd3) begin
+        mark_outs_r <= mark_outs_r + 2'd1;
+      end
+    end
+  end
+
+  // Along the drop path, mirroring the ingress control
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || start) begin
+      mark_drop_r    <= 1'b0;
+      mark_hold_r    <= '0;
+      mark_release_r <= '0;
+    end else begin
+      mark_drop_r <= (mark_resolve && u_ingress.drop_filed) ||
+          (mark_release_r[2] && u_ingress.release_drop);
+      mark_release_r <= {mark_release_r[1:0],
+                         u_ingress.release_fire && mark_hold_r[u_ingress.candidate_index_r]};
+      if (u_ingress.release_fire) begin
+        mark_hold_r[u_ingress.candidate_index_r] <= 1'b0;
+      end
+      if (mark_resolve && u_ingress.hold_insert) begin
+        mark_hold_r[u_ingress.hold_free_index] <= 1'b1;
+      end
+    end
+  end
+
+  // In the RAM, by its address
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || start) begin
+      mark_ram_r <= 1'b0;
+    end else if (u_ingress.wr_en && marked_word(u_ingress.wr_data)) begin
+      mark_ram_r       <= 1'b1;
+      mark_ram_index_r <= u_ingress.wr_ptr_r;
+    end else if (u_ingress.rd_en && u_ingress.rd_ptr_r == mark_ram_index_r) begin
+      mark_ram_r <= 1'b0;
+    end
+  end
+
+  always_comb begin
+    logic [5:0] ram_offset;
+    logic       out_offset;
+    link_item_t out_item;
+
+    mark_ram_ok = 1'b1;
+    for (int entry = 0; entry < RAM_DEPTH; entry++) begin
+      ram_offset = 6'(entry) - u_ingress.rd_ptr_r;
+      mark_ram_ok &= ({1'b0, ram_offset} < u_ingress.count_r &&
+                      marked_word(u_ingress.u_fifo_ram.g_flops.mem_r[entry])) ==
+          (mark_ram_r && mark_ram_index_r == 6'(entry));
+    end
+
+    mark_places = 5'(u_ingress.in_valid_r && marked_word(u_ingress.in_word_r));
+    mark_places += 5'(u_ingress.decode_valid_r && marked_word(u_ingress.decode_word_r));
+    mark_places += 5'(u_ingress.extended_valid_r && marked_word(u_ingress.extended_word_r));
+    mark_places += 5'(u_ingress.compare_valid_r && marked_word(u_ingress.compare_word_r));
+    mark_places += 5'(mark_resolve);
+    mark_places += 5'(u_ingress.single_held_r && marked_word(u_ingress.single_word_r));
+    mark_places += 5'(mark_ram_r);
+    mark_places += 5'(u_ingress.read_pending_r && marked_word(u_ingress.rd_data));
+    for (int entry = 0; entry < 2; entry++) begin
+      out_offset = 1'(entry) - u_ingress.u_out.rd_ptr_r;
+      out_item = u_ingress.u_out.entries_r[entry];
+      mark_places += 5'({1'b0, out_offset} < u_ingress.u_out.count_r && out_item.is_single &&
+                        out_item.single.crystal == MARK);
+    end
+    mark_places += 5'(mark_drop_r);
+    for (int entry = 0; entry < 4; entry++) begin
+      mark_places += 5'(mark_hold_r[entry]);
+    end
+    for (int stage = 0; stage < 3; stage++) begin
+      mark_places += 5'(mark_release_r[stage]);
+    end
+  end
+
   // Checks
+  logic mark_ok;
+  logic mark_shadow_ok;
+  logic accounted_ok;
+  logic idle_ok;
   logic single_ok;
   logic drop_ok;
   logic dead_ok;
@@ -418,30 +593,64 @@ module formal_cbd_conservation_ingress
   assign order_ok = !(item_valid && i_item_ready && out_seen_r) || !time_before(
       item.single.timestamp, out_time_r
   );
+  assign accounted_ok = pending_r == singles_inside;
+  assign idle_ok = run_r == started_r && (run_r || marks_r == '0);
+  assign mark_ok = marks_r > 2'd1 ||
+      ({3'd0, mark_outs_r} + mark_places == {3'd0, marks_r} && mark_ram_ok);
+  assign mark_shadow_ok = (!mark_drop_r || u_ingress.drop_valid_r) &&
+      (mark_hold_r & ~u_ingress.hold_valid_r) == '0 &&
+      (!mark_release_r[0] || u_ingress.release_valid_r) &&
+      (!mark_release_r[1] || u_ingress.release_compare_r) &&
+      (!mark_release_r[2] || u_ingress.release_resolve_r);
   assign complete_ok = !drained || (single_count_r == '0 && drop_count_r == '0 && dead_count_r == '0);
   assign flush_ok = !flushing || !((drop_out && lane.drop_slot.bank == frame_r[0]) ||
       (dead_out && lane.dead_slot.bank == frame_r[0]));
 
 `ifdef FORMAL
-  a_single :
-  assert property (@(posedge i_clk) !checks_on || single_ok);
-  a_drop :
-  assert property (@(posedge i_clk) !checks_on || drop_ok);
-  a_dead :
-  assert property (@(posedge i_clk) !checks_on || dead_ok);
-  a_order :
-  assert property (@(posedge i_clk) !checks_on || order_ok);
-  a_complete :
-  assert property (@(posedge i_clk) !checks_on || complete_ok);
-  a_flush :
-  assert property (@(posedge i_clk) !checks_on || flush_ok);
+  if (MATCH_CHECKS) begin : g_match_checks
+    a_single :
+    assert property (@(posedge i_clk) !checks_on || single_ok);
+    a_drop :
+    assert property (@(posedge i_clk) !checks_on || drop_ok);
+    a_dead :
+    assert property (@(posedge i_clk) !checks_on || dead_ok);
+    a_order :
+    assert property (@(posedge i_clk) !checks_on || order_ok);
+    a_complete :
+    assert property (@(posedge i_clk) !checks_on || complete_ok);
+    a_flush :
+    assert property (@(posedge i_clk) !checks_on || flush_ok);
+  end else begin : g_mark_checks
+    // Immediate, so that an induction step sees them in the same cycle. The crystal of the
+    // marked single is taken at most once.
+    always_comb begin
+      if (checks_on) begin
+        as_one_mark : assume (marks_r <= 2'd1);
+        a_idle : assert (idle_ok);
+        a_mark : assert (mark_ok);
+        a_mark_shadow : assert (mark_shadow_ok);
+      end
+    end
+  end
 
-  c_single :
-  cover property (@(posedge i_clk) checks_on && single_out && !single_queue_r[0].pileup);
-  c_drop :
-  cover property (@(posedge i_clk) checks_on && drop_out && !lane.drop_slot.range);
-  c_dead :
-  cover property (@(posedge i_clk) checks_on && dead_out);
+  // The drained state after traffic lies far deeper than the other covers, so it has its own task
+  if (DRAIN_COVER) begin : g_drain_cover
+    c_drained :
+    cover property (@(posedge i_clk) checks_on && drained && single_seen_r && out_seen_r &&
+        complete_ok && singles_inside == '0);
+  end else if (!MATCH_CHECKS) begin : g_mark_covers
+    c_mark_item :
+    cover property (@(posedge i_clk) checks_on && mark_single_out);
+    c_mark_held_drop :
+    cover property (@(posedge i_clk) checks_on && mark_drop_out && u_ingress.release_drop);
+  end else begin : g_reach_covers
+    c_single :
+    cover property (@(posedge i_clk) checks_on && single_out && !single_queue_r[0].pileup);
+    c_drop :
+    cover property (@(posedge i_clk) checks_on && drop_out && !lane.drop_slot.range);
+    c_dead :
+    cover property (@(posedge i_clk) checks_on && dead_out);
+  end
 `endif
 
 endmodule

@@ -168,6 +168,23 @@ module formal_cbd_merge
     for (int link = 0; link < NUM_LINKS; link++) taken_r[link] = '0;
   end
 
+`ifdef MARK_TASK
+  // In the mark task any link may offer the marked single, one link at a time
+  logic [NUM_LINKS-1:0] marked_offer;
+
+  always_comb begin
+    for (int link = 0; link < NUM_LINKS; link++) begin
+      marked_offer[link] = i_item_valid[link] && i_item[link].is_single &&
+          i_item[link].single.crystal == MARK;
+    end
+  end
+
+  always @(posedge i_clk) begin
+    assume ((marked_offer & (marked_offer - 1'b1)) == '0);
+    if (marked_offer != '0) assume (!mark_taken_r);
+  end
+`endif
+
   always @(posedge i_clk) begin
     for (int link = 0; link < NUM_LINKS; link++) begin
       time_t stamp;
@@ -178,7 +195,9 @@ module formal_cbd_merge
       if (i_item_valid[link]) begin
         assume (near_start(stamp));
         if (has_word_r[link]) assume (!time_before(stamp, last_time_r[link]));
+`ifndef MARK_TASK
         if (marked) assume (link == 0 && !mark_taken_r);
+`endif
       end
       assume (!(i_silent[link] && i_item_valid[link]));
 
@@ -352,6 +371,132 @@ module formal_cbd_merge
       for (int link = 0; link < NUM_LINKS; link++) assert (resolved_r[link] <= taken_r[link]);
       assert (mark_released_r <= 2'd1);
       if (mark_released_r != '0) assert (mark_taken_r);
+    end
+  end
+`endif
+
+`ifdef MARK_TASK
+  // The marked single, by induction: once taken it sits in exactly one place of the merge until
+  // it leaves as a release or a late event, and it leaves once. Late events carry no crystal, so
+  // we follow the marked single into the event register ourselves.
+  function automatic logic marked_merge(merge_item_t item);
+    return item.kind inside {MERGE_SINGLE, MERGE_LATE} && item.single.crystal == MARK;
+  endfunction
+
+  function automatic logic marked_link(link_item_t item);
+    return item.is_single && item.single.crystal == MARK;
+  endfunction
+
+  function automatic logic marked_stream(stream_item_t item);
+    return item.kind == ITEM_SINGLE && item.single.crystal == MARK;
+  endfunction
+
+  logic       mark_event_r;
+  logic [6:0] mark_places;
+  logic       mark_event_out;
+  logic       mark_released;
+  logic       mark_shadow_ok;
+  logic [1:0] mark_outs_r = '0;
+
+  always @(posedge i_clk) begin
+    if (!rst_n || start) begin
+      mark_event_r <= 1'b0;
+    end else begin
+      mark_event_r <= u_merge.u_root.post2_late_r &&
+          u_merge.u_root.post2_item_r.single.crystal == MARK;
+    end
+  end
+
+  assign mark_event_out = merge_event.valid && mark_event_r;
+  assign mark_released  = single_out && out.single.crystal == MARK;
+
+  always @(posedge i_clk) begin
+    if (run && (mark_released || mark_event_out) && mark_outs_r != 2'd3) begin
+      mark_outs_r <= mark_outs_r + 2'd1;
+    end
+  end
+
+  always_comb begin
+    logic [1:0] leaf_offset;
+    logic       in_offset;
+    logic [1:0] out_offset;
+
+    mark_places = '0;
+
+    // Leaf queues. Only link 0 takes the mark, but an induction step may start with it anywhere.
+    for (int entry = 0; entry < 4; entry++) begin
+      leaf_offset = 2'(entry) - u_merge.g_leaf[0].u_leaf.head_ptr_r[1:0];
+      mark_places += 7'({1'b0, leaf_offset} < u_merge.g_leaf[0].u_leaf.count &&
+                        marked_link(u_merge.g_leaf[0].u_leaf.entry_r[entry]));
+      leaf_offset = 2'(entry) - u_merge.g_leaf[1].u_leaf.head_ptr_r[1:0];
+      mark_places += 7'({1'b0, leaf_offset} < u_merge.g_leaf[1].u_leaf.count &&
+                        marked_link(u_merge.g_leaf[1].u_leaf.entry_r[entry]));
+      leaf_offset = 2'(entry) - u_merge.g_leaf[2].u_leaf.head_ptr_r[1:0];
+      mark_places += 7'({1'b0, leaf_offset} < u_merge.g_leaf[2].u_leaf.count &&
+                        marked_link(u_merge.g_leaf[2].u_leaf.entry_r[entry]));
+      leaf_offset = 2'(entry) - u_merge.g_leaf[3].u_leaf.head_ptr_r[1:0];
+      mark_places += 7'({1'b0, leaf_offset} < u_merge.g_leaf[3].u_leaf.count &&
+                        marked_link(u_merge.g_leaf[3].u_leaf.entry_r[entry]));
+    end
+
+    // Node queues
+    for (int entry = 0; entry < 2; entry++) begin
+      mark_places += 7'(u_merge.g_node[0].u_node.count_r[0] > 2'(entry) &&
+                        marked_merge(u_merge.g_node[0].u_node.g_queue[0].entry_r[entry]));
+      mark_places += 7'(u_merge.g_node[0].u_node.count_r[1] > 2'(entry) &&
+                        marked_merge(u_merge.g_node[0].u_node.g_queue[1].entry_r[entry]));
+      mark_places += 7'(u_merge.g_node[1].u_node.count_r[0] > 2'(entry) &&
+                        marked_merge(u_merge.g_node[1].u_node.g_queue[0].entry_r[entry]));
+      mark_places += 7'(u_merge.g_node[1].u_node.count_r[1] > 2'(entry) &&
+                        marked_merge(u_merge.g_node[1].u_node.g_queue[1].entry_r[entry]));
+      mark_places += 7'(u_merge.g_node[2].u_node.count_r[0] > 2'(entry) &&
+                        marked_merge(u_merge.g_node[2].u_node.g_queue[0].entry_r[entry]));
+      mark_places += 7'(u_merge.g_node[2].u_node.count_r[1] > 2'(entry) &&
+                        marked_merge(u_merge.g_node[2].u_node.g_queue[1].entry_r[entry]));
+    end
+
+    // Root input queue, compare stages and decision queue
+    for (int entry = 0; entry < 2; entry++) begin
+      in_offset = 1'(entry) - u_merge.u_root.u_in.rd_ptr_r;
+      mark_places += 7'({1'b0, in_offset} < u_merge.u_root.u_in.count_r &&
+                        marked_merge(u_merge.u_root.u_in.entries_r[entry]));
+      mark_places += 7'(u_merge.u_root.decide_count_r > 2'(entry) &&
+                        marked_merge(u_merge.u_root.decide_item_r[entry]));
+    end
+    mark_places += 7'(u_merge.u_root.stage1_valid_r && marked_merge(u_merge.u_root.stage1_item_r));
+    mark_places += 7'(u_merge.u_root.stage2_valid_r && marked_merge(u_merge.u_root.stage2_item_r));
+
+    // Decided, as a release or a late event
+    mark_places += 7'((u_merge.u_root.post1_emit_r && marked_stream(u_merge.u_root.post1_item_r)) ||
+                      (u_merge.u_root.post1_late_r &&
+                       u_merge.u_root.post1_item_r.single.crystal == MARK));
+    mark_places += 7'((u_merge.u_root.post2_emit_r && marked_stream(u_merge.u_root.post2_item_r)) ||
+                      (u_merge.u_root.post2_late_r &&
+                       u_merge.u_root.post2_item_r.single.crystal == MARK));
+    for (int entry = 0; entry < 4; entry++) begin
+      out_offset = 2'(entry) - u_merge.u_root.u_out.rd_ptr_r;
+      mark_places += 7'({1'b0, out_offset} < u_merge.u_root.u_out.count_r &&
+                        marked_stream(u_merge.u_root.u_out.entries_r[entry]));
+    end
+    mark_places += 7'(mark_event_r);
+  end
+
+  assign mark_shadow_ok = !mark_event_r || u_merge.u_root.event_r.valid;
+
+  always_comb begin
+    if (step_r >= 4'd2) begin
+      a_mark : assert ({5'd0, mark_outs_r} + mark_places == {6'd0, mark_taken_r});
+      a_mark_shadow : assert (mark_shadow_ok);
+    end else begin
+      a_mark_idle : assert (!mark_taken_r && mark_outs_r == '0);
+    end
+  end
+
+  // The marked single does leave both ways
+  always @(posedge i_clk) begin
+    if (run) begin
+      c_mark_released : cover (mark_released);
+      c_mark_late : cover (mark_event_out);
     end
   end
 `endif
