@@ -10,6 +10,8 @@ module cbd_conservation_ingress_sva
     input logic single_out,
     input logic drop_out,
     input logic dead_out,
+    input logic accounted_ok,
+    input logic idle_ok,
     input logic single_ok,
     input logic drop_ok,
     input logic dead_ok,
@@ -24,6 +26,12 @@ module cbd_conservation_ingress_sva
   endclocking
 
   default disable iff (!checks_on);
+
+  // Every single taken is either inside the ingress or has left exactly once
+  a_accounted :
+  assert property (accounted_ok);
+  a_idle :
+  assert property (idle_ok);
 
   // Every output matches the next expected single, order drop or dead-tick event
   a_single :

@@ -738,6 +738,8 @@ module tb_cbd_conservation;
       .single_out    (single_out),
       .drop_out      (drop_out),
       .dead_out      (dead_out),
+      .accounted_ok  (accounted_ok),
+      .idle_ok       (idle_ok),
       .single_ok     (single_ok),
       .drop_ok       (drop_ok),
       .dead_ok       (dead_ok),
