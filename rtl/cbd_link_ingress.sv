@@ -1258,11 +1258,11 @@ module cbd_link_ingress
 
 `endif
 
-  // Induction invariants. The proof front end defines SYNTHESIS, so these sit in a block of their
-  // own, and the proofs check them as immediate assertions, which hold in the same cycle.
+  // Induction invariants. The proof front end defines SYNTHESIS, so the induction proofs turn these
+  // on with CBD_INVARIANTS and check them as immediate assertions, which hold in the same cycle.
 `ifndef SYNTHESIS
   `define CBD_INGRESS_INVARIANTS
-`elsif FORMAL
+`elsif CBD_INVARIANTS
   `define CBD_INGRESS_INVARIANTS
 `endif
 

@@ -299,10 +299,10 @@ module cbd_merge_leaf
       o_valid && o_item.kind == MERGE_END |-> count == '0);
 `endif
 
-  // Induction invariants, read by the proofs as immediate assertions
+  // Induction invariants, checked as immediate assertions by the proofs that set CBD_INVARIANTS
 `ifndef SYNTHESIS
   `define CBD_LEAF_INVARIANTS
-`elsif FORMAL
+`elsif CBD_INVARIANTS
   `define CBD_LEAF_INVARIANTS
 `endif
 

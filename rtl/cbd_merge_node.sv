@@ -141,10 +141,10 @@ module cbd_merge_node
       o_valid && !fire && o_item.kind == MERGE_SINGLE |=> o_valid);
 `endif
 
-  // Induction invariants, read by the proofs as immediate assertions
+  // Induction invariants, checked as immediate assertions by the proofs that set CBD_INVARIANTS
 `ifndef SYNTHESIS
   `define CBD_NODE_INVARIANTS
-`elsif FORMAL
+`elsif CBD_INVARIANTS
   `define CBD_NODE_INVARIANTS
 `endif
 

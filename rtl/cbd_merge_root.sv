@@ -690,10 +690,10 @@ module cbd_merge_root
       late_event |-> ##3 o_event.valid);
 `endif
 
-  // Induction invariants, read by the proofs as immediate assertions
+  // Induction invariants, checked as immediate assertions by the proofs that set CBD_INVARIANTS
 `ifndef SYNTHESIS
   `define CBD_ROOT_INVARIANTS
-`elsif FORMAL
+`elsif CBD_INVARIANTS
   `define CBD_ROOT_INVARIANTS
 `endif
 

@@ -61,7 +61,7 @@ chain_cut: read_slang -DFORMAL -G IN_ORDER=0 -G TICK_SPAN_W=15 -G FRAME_CHECKS=0
 sorter_cut: read_slang -DFORMAL -G TICK_SPAN_W=15 -f sorter.f --top formal_cbd_conservation_sorter
 merge_cut: read_slang -DFORMAL -G TICK_SPAN_W=15 -f merge.f --top formal_cbd_conservation_merge
 ingress_cut: read_slang -DFORMAL -G TICK_SPAN_W=15 -f ingress.f --top formal_cbd_conservation_ingress
-mark_cut: read_slang -DFORMAL -G TICK_SPAN_W=15 -G MATCH_CHECKS=0 -f ingress.f --top formal_cbd_conservation_ingress
+mark_cut: read_slang -DFORMAL -DCBD_INVARIANTS -G TICK_SPAN_W=15 -G MATCH_CHECKS=0 -f ingress.f --top formal_cbd_conservation_ingress
 drain_cut: read_slang -DFORMAL -G TICK_SPAN_W=15 -G DRAIN_COVER=1 -f ingress.f --top formal_cbd_conservation_ingress
 prep -auto-top
 

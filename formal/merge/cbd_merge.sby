@@ -36,7 +36,7 @@ mark_reach: btor btormc
 order: read_slang -DSYNTHESIS -DFORMAL -DCBD_NARROW_TIME -DORDER_TASK -f cbd_merge_formal.f --top formal_cbd_merge
 count: read_slang -DSYNTHESIS -DFORMAL -DCBD_NARROW_TIME -DCOUNT_TASK -f cbd_merge_formal.f --top formal_cbd_merge
 release: read_slang -DSYNTHESIS -DFORMAL -DCBD_NARROW_TIME -DRELEASE_TASK -f cbd_merge_formal.f --top formal_cbd_merge
-mark_cut: read_slang -DSYNTHESIS -DFORMAL -DCBD_NARROW_TIME -DMARK_TASK -f cbd_merge_formal.f --top formal_cbd_merge
+mark_cut: read_slang -DSYNTHESIS -DFORMAL -DCBD_INVARIANTS -DCBD_NARROW_TIME -DMARK_TASK -f cbd_merge_formal.f --top formal_cbd_merge
 prep -top formal_cbd_merge
 memory_map
 flatten

@@ -103,10 +103,10 @@ module cbd_fifo #(
 
 `endif
 
-  // Induction invariants, read by the proofs as immediate assertions
+  // Induction invariants, checked as immediate assertions by the proofs that set CBD_INVARIANTS
 `ifndef SYNTHESIS
   `define CBD_FIFO_INVARIANTS
-`elsif FORMAL
+`elsif CBD_INVARIANTS
   `define CBD_FIFO_INVARIANTS
 `endif
 
