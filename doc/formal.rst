@@ -4,8 +4,9 @@ Formal proofs
 The proofs cover what simulation misses most easily in this block: a single that is lost or counted twice
 on its way from a link port to its outcome counter, a merge that releases out of order or too late, and a
 pair that is counted both as prompt and as delayed. Every proof runs in SymbiYosys at 4 links, a 4-entry
-window and an 8-entry delay line (``NUM_LINKS`` = 4, ``WINDOW_DEPTH`` = 4, ``DELAY_DEPTH`` = 8), and
-every one is a bounded model check, so its depth is part of its result.
+window and an 8-entry delay line (``NUM_LINKS`` = 4, ``WINDOW_DEPTH`` = 4, ``DELAY_DEPTH`` = 8). Most
+are bounded model checks, so their depth is part of the result. Two are proofs by induction and hold in
+traces of any length: no single is lost or duplicated in the ingress, and none in the merge.
 
 Running the proofs
 ------------------
@@ -14,16 +15,20 @@ Running the proofs
 folder ``build/formal/<proof>/<task>``, with up to ``FORMAL_JOBS`` tasks at a time (4 by default). It
 prints one line per task with the result, the mode and depth, and the wall and processor time, and then
 the wall time of the whole run. It fails unless every task passes. A failed, undecided, broken or
-timed-out task (``FORMAL_TIMEOUT``, 900 s per task by default) fails the target. File paths in a
-``.sby`` file are relative to the repository root. One task can be run alone, for example:
+timed-out task (``FORMAL_TIMEOUT``, 3600 s per task by default) fails the target. A task in
+``mode prove`` is a proof by k-induction. Its ``depth`` is the length of the induction step, and the target
+prints it as ``unbounded`` once it passes. A failed or undecided induction step ends as ``UNKNOWN``,
+which fails the target like any other result. File paths in a ``.sby`` file are relative to the
+repository root. One task can be run alone, for example:
 
 .. code-block:: sh
 
    sby -f formal/conservation/cbd_conservation.sby merge
 
-The whole target must finish within 15 minutes on 4 cores, and the depths below fit that budget. Near
-these depths every further step costs about two to three times the solver time of the one before (``order``
-and ``pairs``, for example), so the budget rather than the design sets them.
+The whole target must finish within 15 minutes on 4 cores. The depths below were chosen for that
+budget, which the last run, under heavy load, did not meet (see Results). Near these depths every
+further step costs about two to three times the solver time of the one before (``order`` and ``pairs``,
+for example), so the budget rather than the design sets them.
 
 Conservation
 ------------
@@ -119,9 +124,17 @@ the unit before it would.
      - every output single equals the next single taken in order, every order drop and dead-tick event
        matches the next one expected with the bank of its own frame, outputs in time order, no event in
        a flushing bank
+   * - ``ingress_mark``
+     - one ingress, 6 words, any order
+     - by induction, a marked single is in exactly one place until it leaves, and leaves once (see
+       below)
    * - ``*_reach``
      - as the task of the same cut
      - covers showing that the events those checks are about do occur within the depth
+   * - ``ingress_drain_reach``
+     - as ``ingress``
+     - a cover of the drained state after traffic, with every expected output out and no single left
+       inside the ingress
 
 The sorter task sends the close marker of frame k the way the root does. W stops at the close point
 B(k+1) + the close delay until the marker has gone in, and it reaches the close point on an item of its
@@ -142,7 +155,9 @@ Merge order and the release bound
 order, that each single leaves with a W at or after its own time, and that W never decreases. ``count``
 shows that no single is made up or released twice. ``release`` shows that once ``o_wmark`` has passed a
 single its leaf has taken, the root decides on it (a release or a ``late`` event) within 18 cycles, the
-leaf latency of 12 plus 6, with the sorter ready, no arm, no stop and no silent link.
+leaf latency of 12 plus 6, with the sorter ready, no arm, no stop and no silent link. ``mark`` proves
+by induction what ``count`` checks to depth 20 (see Proofs by induction), and ``mark_reach`` covers the
+marked single leaving as a release and as a late event.
 
 To reach depth 20 within the budget, these tasks define ``CBD_NARROW_TIME``, which narrows the time
 base of ``cbd_pkg`` for them. The merge RTL is the same as in the block.
@@ -177,6 +192,105 @@ The clamp follows the key width, so its relation to the keys is the one of the b
 tasks drive lies within 2^6 units of ``FRAME_START``, which is 32 units below the 16-bit wrap, so times
 on both sides of the wrap occur.
 
+Proofs by induction
+-------------------
+
+Two properties hold in traces of any length: the ingress and the merge neither lose nor duplicate a
+single. Counting every single inside the ingress was the first attempt, but with a sum over the 64
+entries of the FIFO RAM the induction step ran for more than five minutes with both yices and bitwuzla
+without an answer, and we stopped it. So both proofs follow one marked single instead. The mark is a
+crystal number (all ones), and at most one taken single carries it. Neither unit looks at the crystal,
+so the marked single stands for any single. Once it is taken it must sit in exactly one place of the
+unit until it leaves, and it may leave only once. Drops and late events carry no crystal, so the
+wrapper follows the marked single along those paths itself, by mirroring the control of the unit.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 26 52
+
+   * - Task
+     - Cut
+     - Places of the marked single
+   * - conservation ``ingress_mark``
+     - one ingress, 6 words in any order, times as in ``ingress``
+     - the five order check stages, the park slot, the FIFO RAM (followed by its address), the read
+       register, the output queue, the drop register, the four held drops and the three release
+       stages
+   * - merge ``mark``
+     - the merge at 4 links on the narrowed time base, the mark on any link
+     - the four leaf queues, every node queue, the root input queue, both compare stages, the decision
+       queue, the two stages after the decision, the output queue and the event register
+
+Both are 1-inductive. The step may start from any state that passes the assertions, so the units carry
+the invariants below, which rule out states they cannot reach. Each sits at the end of its module and
+is written once as a signal. Simulation checks it as a concurrent assertion. The two induction tasks
+define ``CBD_INVARIANTS`` and check it as an immediate assertion, which holds in the same cycle and so
+serves the induction step directly. The bounded tasks leave them out to keep their cost. Note that the
+proof front end (yosys-slang) defines ``SYNTHESIS``, so the older ``ifndef SYNTHESIS`` assertions of
+the modules are not part of any proof, and their ``disable iff`` and implication forms would not be
+accepted by it either.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 22 54
+
+   * - Module
+     - Assertion
+     - Invariant
+   * - ``cbd_fifo``
+     - ``a_count_bounded``
+     - the count is at most ``DEPTH``, ``o_valid`` is set exactly when the count is not zero, and
+       ``o_ready`` is low when the queue is full
+   * - ``cbd_fifo``
+     - ``a_pointer_distance``
+     - the write pointer is the read pointer plus the count, modulo ``DEPTH``
+   * - ``cbd_link_ingress``
+     - ``a_fifo_state``
+     - the same for the FIFO RAM, with ``full_r`` set exactly when it is full
+   * - ``cbd_link_ingress``
+     - ``a_output_state``
+     - a RAM read in flight always finds room in the output queue
+   * - ``cbd_link_ingress``
+     - ``a_held_kinds``
+     - the park slots hold a single and a heartbeat
+   * - ``cbd_link_ingress``
+     - ``a_candidate_held``
+     - the scanned held drop is still held
+   * - ``cbd_link_ingress``
+     - ``a_release_gap``
+     - a released drop travels in a gap of the order check pipeline, so it never meets a drop of its
+       own at resolve
+   * - ``cbd_merge_leaf``
+     - ``a_queue_state``
+     - at most four entries, ready only with room, judged entries within the queue
+   * - ``cbd_merge_leaf``
+     - ``a_stages_state``
+     - the entries judged in the current generation are exactly those in the two compare stages, in
+       order from the head, and a stale stage never follows a current one
+   * - ``cbd_merge_node``
+     - ``a_queue_state``
+     - at most two entries per side, ready only with room, and ready for a light item only with room
+       or a bound at the tail
+   * - ``cbd_merge_root``
+     - ``a_decide_state``
+     - the decision queue has room whenever it takes an item
+   * - ``cbd_merge_root``
+     - ``a_output_credit``
+     - the output queue and the two stages after the decision never hold more than its four entries,
+       and no decision is both a release and a late event
+
+The induction shows that nothing is lost or duplicated. It does not show that a single leaves at all.
+``ingress_drain_reach`` shows a drained ingress after traffic (36 cycles, ``QUIET_CYCLES`` = 32), which
+no bounded check reaches, and ``ingress_mark_reach`` and merge ``mark_reach`` show the marked single
+leaving both ways: as an item and as a held drop in the ingress, as a release and as a late event in the
+merge.
+
+The other tasks stay bounded. As a proof of depth 1, merge ``order`` fails at once on its window
+lemmas, which are clocked assertions and so are checked a cycle late. Closing it would take them as
+immediate assertions, further lemmas for the leaf queues and for the bounds the leaves derive from W,
+and order relations along every queue. An induction run of sorter ``pairs`` at depth 8, without
+invariants of its own, had no answer after ten minutes and was stopped.
+
 Prompt and delayed pairs
 ------------------------
 
@@ -188,11 +302,16 @@ always above ``WINDOW``, and times start just below the 56-bit wrap.
 Results
 -------
 
-Every task passes. A depth of N means N cycles from reset, so a check holds in every trace of N cycles.
-The times are those of one ``make formal`` run with 4 jobs on a shared 8-core machine under heavy load
-(a load average near 30). The whole run took 833 s of wall time and the 13 tasks 954 s of processor
-time, which is about 4 minutes a core when spread over 4 cores. A run on free cores was not measured.
-The last column gives the processor time of each reach task.
+Every task passes. For a bounded task a depth of N means N cycles from reset, so a check holds in every
+trace of N cycles. For the two induction tasks the depth is the length of the induction step, and the
+property holds in every trace. The times are those of one ``make formal`` run with 4 jobs on a shared
+8-core machine under heavy load (a load average between 20 and 50, with the solvers often at 12 to 25
+percent of a core each). The whole run took 2638 s of wall time and the 18 tasks 1752 s of processor
+time, so the 15-minute budget of ``make formal`` was not met in this run. The 13 tasks that were there
+before took 1673 s of processor time here against 954 s in the earlier run at a load near 30, with no
+change to what they check, so we put most of the difference down to the load. The five new tasks took
+79 s of processor time. A run on free cores was not measured. The last column gives the processor time
+of each reach task.
 
 .. list-table::
    :header-rows: 1
@@ -207,51 +326,70 @@ The last column gives the processor time of each reach task.
    * - conservation ``chain``
      - abc bmc3
      - 15
-     - 254
-     - 86
-     - order drops from step 10 (``chain_reach``, smtbmc bitwuzla, 51 s). No late or sorter outcome
+     - 715
+     - 143
+     - order drops from step 10 (``chain_reach``, smtbmc bitwuzla, 77 s). No late or sorter outcome
    * - conservation ``sorter``
      - smtbmc yices
      - 14
-     - 268
-     - 82
-     - arrival outcome at step 10, close marker out at 12, close outcome at 13 (``sorter_reach``, smtbmc bitwuzla, 89 s)
+     - 2086
+     - 330
+     - arrival outcome at step 10, close marker out at 12, close outcome at 13 (``sorter_reach``,
+       smtbmc bitwuzla, 162 s)
    * - conservation ``merge``
      - abc bmc3
      - 17
-     - 299
-     - 101
-     - close marker at step 14, in-range release at 16 (``merge_reach``, smtbmc yices, 155 s). No late event
+     - 823
+     - 108
+     - close marker at step 14, in-range release at 16 (``merge_reach``, smtbmc yices, 171 s). No late
+       event
    * - conservation ``ingress``
      - abc bmc3
      - 16
-     - 340
-     - 111
-     - dead ticks at step 9, order drop at 10, a single out at 11 (``ingress_reach``, smtbmc bitwuzla, 6 s)
+     - 1635
+     - 230
+     - dead ticks at step 9, order drop at 10, a single out at 11 (``ingress_reach``, smtbmc bitwuzla,
+       12 s). A drained ingress after traffic at step 36 (``ingress_drain_reach``, btor btormc, depth
+       40, 24 s)
+   * - conservation ``ingress_mark``
+     - smtbmc bitwuzla
+     - 1 (induction)
+     - 262
+     - 28
+     - the marked single out as an item at step 11 and as a held drop at 15 (``ingress_mark_reach``,
+       btor btormc, depth 16, 6 s)
    * - merge ``order``
      - abc bmc3
      - 20
-     - 306
-     - 123
+     - 589
+     - 127
      - no cover task
    * - merge ``count``
      - smtbmc yices
      - 20
-     - 213
-     - 41
+     - 260
+     - 54
      - no cover task
    * - merge ``release``
      - abc bmc3
      - 20
-     - 63
-     - 9
+     - 51
+     - 10
      - no cover task
+   * - merge ``mark``
+     - smtbmc bitwuzla
+     - 1 (induction)
+     - 41
+     - 7
+     - the marked single released and counted late, both at step 15 (``mark_reach``, btor btormc,
+       depth 20, 14 s)
    * - sorter ``pairs``
      - abc bmc3
      - 18
+     - 333
      - 187
-     - 78
-     - a prompt and a delayed pair of the tagged singles, both at step 11 (``reach``, smtbmc yices, 22 s)
+     - a prompt and a delayed pair of the tagged singles, both at step 11 (``reach``, smtbmc yices,
+       62 s)
 
 Simulation of the same checks
 -----------------------------
@@ -292,7 +430,12 @@ single of frame 1 lay 282 units before the close point with a 705-unit window.
    * - ``formal_sim_any_order``
      - in any order, so ``order`` and ``late`` are frequent
 
-Every proof property also runs as a concurrent assertion in a test of ``make test``.
+Every proof property also runs as a concurrent assertion in a test of ``make test``. The induction
+invariants of the units are concurrent assertions in the modules themselves, so every test that
+contains one of these modules checks them, the top-level scenarios included. The wrapper checks of the
+two induction proofs are not simulated as such, because random stimulus cannot keep a crystal unique.
+Instead the ingress wrapper counts every single inside the ingress in simulation (``a_accounted``), which
+is the same property for all singles at once.
 
 .. list-table::
    :header-rows: 1
@@ -314,6 +457,14 @@ Every proof property also runs as a concurrent assertion in a test of ``make tes
    * - ``ingress``
      - ``formal_sim``, ``formal_sim_any_order``
      - ``cbd_conservation_ingress_sva``
+   * - ``ingress_mark``
+     - ``formal_sim``, ``formal_sim_any_order``
+     - ``a_accounted`` and ``a_idle`` in ``cbd_conservation_ingress_sva``, and the invariants of
+       ``cbd_link_ingress`` and ``cbd_fifo``
+   * - merge ``mark``
+     - ``formal_sim``, ``formal_sim_any_order``, ``merge``, ``merge_leaf``, ``merge_node``
+     - ``a_nothing_made_up`` in ``cbd_merge_order_sva``, and the invariants of the merge modules and
+       ``cbd_fifo``
    * - merge ``order``
      - ``formal_sim``, ``formal_sim_any_order``, ``merge``
      - ``cbd_merge_order_sva`` (``a_singles_in_key_order``, ``a_single_wmark_covers_it``,
@@ -335,9 +486,11 @@ Every proof property also runs as a concurrent assertion in a test of ``make tes
 What is not proved
 ------------------
 
-- Exactly once. The bounded proofs show at most one outcome per single, and the ingress proof matches
-  every output one for one, but no proof reaches a drained state. "Equal once drained" is checked in
-  simulation only.
+- Exactly once. In the ingress and the merge no single is lost or duplicated in any trace, but no
+  proof shows that a single leaves at all, and across the sorter and the whole chain the bounded proofs
+  show at most one outcome per single. No check of a drained state reaches it. "Equal once drained" is
+  checked in simulation only, and ``ingress_drain_reach`` only shows that a drained ingress is
+  reachable.
 - Late singles and the sorter outcomes on the whole chain. Within the chain depth only order drops
   occur, and no late event occurs within the merge depth. Both are covered in simulation.
 - The link between a word time at the port and the bank of its outcome across units. The chain proof
@@ -351,7 +504,9 @@ What is not proved
 - The merge at 56 bits. The merge tasks run on the narrowed time base described above, and the block's
   widths are only simulated (the ``merge`` unit test and the conservation tests).
 - The release bound with a silent link, an arm or a stop, which ``release`` rules out.
-- Anything beyond the depth of each task. A bounded proof says nothing about longer traces, which only
-  the simulation above reaches.
+- Anything beyond the depth of each bounded task. A bounded proof says nothing about longer traces,
+  which only the simulation above reaches. ``ingress_mark`` and merge ``mark`` are the exceptions.
+- The one-for-one match of the ingress outputs (contents and order), the merge order and the release
+  bound, and the prompt and delayed pairs, which stay bounded.
 - Arm, apply and stop, the delayed-window skips (``CNT_DELAY_SKIP``), statistics and records, and the
   accountant, statistics unit, DMA and control, which lie outside the cut.
