@@ -24,7 +24,14 @@ module cbd_axi_monitor
   input logic                    i_bvalid,
   input logic                    i_bready,
   input logic [AXI_ID_W-1:0]     i_bid,
-  input logic [1:0]              i_bresp
+  input logic [1:0]              i_bresp,
+
+  // Records handed to the DMA, list-mode and frame
+  input logic                    i_lm_valid,
+  input logic [RECORD_W-1:0]     i_lm_record,
+  input logic                    i_fr_valid,
+  input logic                    i_fr_ready,
+  input logic [RECORD_W-1:0]     i_fr_record
 );
 
   localparam int          OUTSTANDING_MAX = 4;
@@ -57,6 +64,30 @@ module cbd_axi_monitor
   longint unsigned bursts_total = 0;
   longint unsigned error_responses = 0;
 
+  // Burst log over the whole run, in address order. A burst cut by reset keeps -1 for what it
+  // never reached.
+  typedef struct {
+    longint                 issue;
+    longint                 accept;
+    logic [HOST_ADDR_W-1:0] addr;
+    int unsigned            length;
+    longint                 last;
+    longint                 response;
+    logic [1:0]             resp;
+  } burst_t;
+
+  burst_t              bursts[$];
+  logic [RECORD_W-1:0] beat_data[$][$];
+  longint              aw_pending_since = -1;
+  int unsigned         next_address = 0;
+  int unsigned         next_data = 0;
+  int unsigned         next_response = 0;
+
+  // Records handed to the DMA, with the cycle and ring of each
+  longint              record_cycle[$];
+  bit                  record_frame[$];
+  logic [RECORD_W-1:0] record_data[$];
+
   wire [63:0] outstanding = addresses - responses;
   wire [63:0] completed = (addresses < last_beats) ? addresses : last_beats;
   wire [12:0] burst_end = 13'(i_awaddr[11:0]) + 13'((int'(i_awlen) + 1) * RECORD_BYTES);
@@ -74,6 +105,62 @@ module cbd_axi_monitor
       end else begin
         stall_first.push_back(i_cycle);
         stall_last.push_back(i_cycle);
+      end
+    end
+  end
+
+  always @(posedge i_clk) begin
+    if (i_rst_n && i_lm_valid) begin
+      record_cycle.push_back(i_cycle);
+      record_frame.push_back(1'b0);
+      record_data.push_back(i_lm_record);
+    end
+    if (i_rst_n && i_fr_valid && i_fr_ready) begin
+      record_cycle.push_back(i_cycle);
+      record_frame.push_back(1'b1);
+      record_data.push_back(i_fr_record);
+    end
+  end
+
+  // Burst log. W beats may come ahead of their address, so the beats go to the oldest burst
+  // still missing WLAST and open one when no address has been taken for them yet.
+  function automatic void open_burst();
+    burst_t burst;
+    logic [RECORD_W-1:0] none[$];
+    burst = '{issue: -1, accept: -1, addr: '0, length: 0, last: -1, response: -1, resp: 2'b00};
+    bursts.push_back(burst);
+    beat_data.push_back(none);
+  endfunction
+
+  always @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      aw_pending_since = -1;
+      next_address = bursts.size();
+      next_data = bursts.size();
+      next_response = bursts.size();
+    end else begin
+      if (i_awvalid && aw_pending_since < 0) aw_pending_since = i_cycle;
+      if (i_awvalid && i_awready) begin
+        if (next_address == bursts.size()) open_burst();
+        bursts[next_address].issue = aw_pending_since;
+        bursts[next_address].accept = i_cycle;
+        bursts[next_address].addr = i_awaddr;
+        bursts[next_address].length = int'(i_awlen) + 1;
+        next_address++;
+        aw_pending_since = -1;
+      end
+      if (i_wvalid && i_wready) begin
+        if (next_data == bursts.size()) open_burst();
+        beat_data[next_data].push_back(i_wdata);
+        if (i_wlast) begin
+          bursts[next_data].last = i_cycle;
+          next_data++;
+        end
+      end
+      if (i_bvalid && i_bready && next_response < bursts.size()) begin
+        bursts[next_response].response = i_cycle;
+        bursts[next_response].resp = i_bresp;
+        next_response++;
       end
     end
   end

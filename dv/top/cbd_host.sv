@@ -36,6 +36,12 @@ module cbd_host
   logic [RING_PTR_W-1:0]  size[RINGS];
   logic [RING_PTR_W-1:0]  rd_ptr[RINGS];
 
+  // Ring layout writes accepted from the register stimulus, counted by the testbench. The host
+  // reads a layout again whenever the count moved, so a layout written back to its old value or
+  // written between two of its reads is still seen.
+  int unsigned            layout_writes[RINGS];
+  int unsigned            layout_seen[RINGS];
+
   int unsigned     errors = 0;
   longint unsigned visits = 0;
   longint unsigned restarts = 0;
@@ -50,13 +56,17 @@ module cbd_host
   function automatic void forget();
     for (int ring = 0; ring < RINGS; ring++) begin
       known[ring]  = 1'b0;
+      layout_seen[ring] = layout_writes[ring];
       base[ring]   = '0;
       size[ring]   = '0;
       rd_ptr[ring] = '0;
     end
   endfunction
 
-  initial forget();
+  initial begin
+    foreach (layout_writes[ring]) layout_writes[ring] = 0;
+    forget();
+  end
 
   // Register access through the shared master. The master and the memory are the testbench
   // instances u_axil and u_mem, reached by upward name. A bad response is an error, because
@@ -95,22 +105,28 @@ module cbd_host
     longint unsigned        available;
     longint unsigned        count;
     logic [HOST_ADDR_W-1:0] slot_addr;
+    int unsigned            writes;
 
-    read_register(RING_BLOCK[ring] + BASE_LO, base_low, aborted);
-    if (aborted) return;
-    read_register(RING_BLOCK[ring] + BASE_HI, base_high, aborted);
-    if (aborted) return;
-    read_register(RING_BLOCK[ring] + SIZE, size_word, aborted);
-    if (aborted) return;
+    do begin
+      writes = layout_writes[ring];
+      read_register(RING_BLOCK[ring] + BASE_LO, base_low, aborted);
+      if (aborted) return;
+      read_register(RING_BLOCK[ring] + BASE_HI, base_high, aborted);
+      if (aborted) return;
+      read_register(RING_BLOCK[ring] + SIZE, size_word, aborted);
+      if (aborted) return;
+    end while (writes != layout_writes[ring]);
     new_base = {base_high, base_low};
     new_size = size_word[RING_PTR_W-1:0];
     if (new_size == 0) return;
 
     // A new layout means software starts again from the pointer the block holds
-    if (!known[ring] || new_base != base[ring] || new_size != size[ring]) begin
+    if (!known[ring] || writes != layout_seen[ring] || new_base != base[ring] ||
+        new_size != size[ring]) begin
       read_register(RING_BLOCK[ring] + RD_PTR, pointer_word, aborted);
       if (aborted) return;
       known[ring]  = 1'b1;
+      layout_seen[ring] = writes;
       base[ring]   = new_base;
       size[ring]   = new_size;
       rd_ptr[ring] = pointer_word[RING_PTR_W-1:0];

@@ -25,6 +25,8 @@ module tb
   localparam logic [15:0] ADDR_COMMAND = 16'h014;
   localparam logic [15:0] ADDR_WINDOW = 16'h208;
   localparam logic [15:0] ADDR_POLICY = 16'h210;
+  localparam logic [15:0] ADDR_LM_LAYOUT = 16'h100;
+  localparam logic [15:0] ADDR_FR_LAYOUT = 16'h120;
   localparam logic [WINDOW_W-1:0] WINDOW_RESET = 11'd230;
 
   // Clock, cycle count and reset
@@ -156,6 +158,7 @@ module tb
     logic [1:0]  resp;
     longint      address_cycle;
     longint      data_cycle;
+    longint      response_cycle;
   } reg_result_t;
 
   cbd_stimulus stimulus;
@@ -175,6 +178,7 @@ module tb
   // Results
   reg_result_t reg_results[$];
   longint      irq_rises[$];
+  longint      irq_falls[$];
   longint      sent_cycle[NUM_LINKS][$];
   logic [63:0] sent_data[NUM_LINKS][$];
   longint      refused_first[NUM_LINKS][$];
@@ -337,27 +341,32 @@ module tb
   );
 
   cbd_axi_monitor u_axi_monitor (
-    .i_clk    (clk),
-    .i_rst_n  (rst_n),
-    .i_cycle  (cycle),
-    .i_awvalid(axi_awvalid),
-    .i_awready(axi_awready),
-    .i_awid   (axi_awid),
-    .i_awaddr (axi_awaddr),
-    .i_awlen  (axi_awlen),
-    .i_awsize (axi_awsize),
-    .i_awburst(axi_awburst),
-    .i_awcache(axi_awcache),
-    .i_awprot (axi_awprot),
-    .i_wvalid (axi_wvalid),
-    .i_wready (axi_wready),
-    .i_wdata  (axi_wdata),
-    .i_wstrb  (axi_wstrb),
-    .i_wlast  (axi_wlast),
-    .i_bvalid (axi_bvalid),
-    .i_bready (axi_bready),
-    .i_bid    (axi_bid),
-    .i_bresp  (axi_bresp)
+    .i_clk      (clk),
+    .i_rst_n    (rst_n),
+    .i_cycle    (cycle),
+    .i_awvalid  (axi_awvalid),
+    .i_awready  (axi_awready),
+    .i_awid     (axi_awid),
+    .i_awaddr   (axi_awaddr),
+    .i_awlen    (axi_awlen),
+    .i_awsize   (axi_awsize),
+    .i_awburst  (axi_awburst),
+    .i_awcache  (axi_awcache),
+    .i_awprot   (axi_awprot),
+    .i_wvalid   (axi_wvalid),
+    .i_wready   (axi_wready),
+    .i_wdata    (axi_wdata),
+    .i_wstrb    (axi_wstrb),
+    .i_wlast    (axi_wlast),
+    .i_bvalid   (axi_bvalid),
+    .i_bready   (axi_bready),
+    .i_bid      (axi_bid),
+    .i_bresp    (axi_bresp),
+    .i_lm_valid (dut.u_dma.i_lm_valid),
+    .i_lm_record(dut.u_dma.i_lm_record),
+    .i_fr_valid (dut.u_dma.i_fr_valid),
+    .i_fr_ready (dut.u_dma.o_fr_ready),
+    .i_fr_record(dut.u_dma.i_fr_record)
   );
 
   // Write responses held back before a reset that must find bursts outstanding, so that every
@@ -543,9 +552,16 @@ module tb
     end
   end
 
+  // BASE_LO, BASE_HI and SIZE of one ring
+  function automatic bit in_layout(logic [15:0] addr, logic [15:0] block);
+    return addr[15:2] >= block[15:2] && addr[15:2] <= block[15:2] + 14'd2;
+  endfunction
+
   function automatic void follow_settings(reg_result_t result);
     if (!result.write || result.resp != RESP_OKAY) return;
     u_latency.note_write(result.addr, result.data);
+    if (in_layout(result.addr, ADDR_LM_LAYOUT)) u_host.layout_writes[0]++;
+    if (in_layout(result.addr, ADDR_FR_LAYOUT)) u_host.layout_writes[1]++;
     if (result.addr == ADDR_WINDOW) window_setting = result.data[WINDOW_W-1:0];
     if (result.addr == ADDR_POLICY) policy_setting = policy_e'(result.data[1:0]);
   endfunction
@@ -587,7 +603,7 @@ module tb
       while (cycle + 1 < access.cycle || in_reset(cycle + 1)) @(posedge clk);
 
       result = '{cycle: cycle + 1, write: access.write, addr: access.addr, data: '0,
-                 resp: RESP_OKAY, address_cycle: -1, data_cycle: -1};
+                 resp: RESP_OKAY, address_cycle: -1, data_cycle: -1, response_cycle: -1};
       if (access.write) begin
         result.data = access.data;
         u_axil.write(access.addr, access.data, access.strb, result.resp, aborted);
@@ -597,6 +613,7 @@ module tb
         result.data_cycle = cycle;
       end
       result.address_cycle = axil_address_cycle;
+      result.response_cycle = cycle;
       u_axil.hand_back();
 
       if (aborted) begin
@@ -627,6 +644,7 @@ module tb
   always @(posedge clk) begin
     if (cycle >= 0) begin
       if (irq === 1'b1 && irq_previous !== 1'b1) irq_rises.push_back(cycle);
+      if (irq !== 1'b1 && irq_previous === 1'b1) irq_falls.push_back(cycle);
       irq_previous <= irq;
     end
   end
@@ -687,8 +705,9 @@ module tb
                   reg_results[index].addr, reg_results[index].data,
                   response_name(reg_results[index].resp));
       end
-      $fdisplay(file, "axil_accept %0d %0d %0d", reg_results[index].cycle,
-                reg_results[index].address_cycle, reg_results[index].data_cycle);
+      $fdisplay(file, "axil_accept %0d %0d %0d %0d", reg_results[index].cycle,
+                reg_results[index].address_cycle, reg_results[index].data_cycle,
+                reg_results[index].response_cycle);
     end
 
     foreach (u_host.records[0][index]) $fdisplay(file, "lm 0x%032h", u_host.records[0][index]);
@@ -704,6 +723,22 @@ module tb
                 u_axi_monitor.reset_bursts[index]);
     end
     foreach (irq_rises[index]) $fdisplay(file, "irq_rise %0d", irq_rises[index]);
+    $fdisplay(file, "irq_falls %0d", irq_falls.size());
+    foreach (irq_falls[index]) $fdisplay(file, "irq_fall %0d", irq_falls[index]);
+    $fdisplay(file, "dma_bursts %0d", u_axi_monitor.bursts.size());
+    foreach (u_axi_monitor.record_cycle[index]) begin
+      $fdisplay(file, "dma_in %0d %0d 0x%032h", u_axi_monitor.record_cycle[index],
+                u_axi_monitor.record_frame[index], u_axi_monitor.record_data[index]);
+    end
+    foreach (u_axi_monitor.bursts[index]) begin
+      $fdisplay(file, "burst %0d %0d 0x%0h %0d %0d %0d %0d", u_axi_monitor.bursts[index].issue,
+                u_axi_monitor.bursts[index].accept, u_axi_monitor.bursts[index].addr,
+                u_axi_monitor.bursts[index].length, u_axi_monitor.bursts[index].last,
+                u_axi_monitor.bursts[index].response, u_axi_monitor.bursts[index].resp);
+      foreach (u_axi_monitor.beat_data[index][beat]) begin
+        $fdisplay(file, "beat 0x%032h", u_axi_monitor.beat_data[index][beat]);
+      end
+    end
     if (stimulus.busy_exact) $fdisplay(file, "busy_exact");
     for (int link = 0; link < NUM_LINKS; link++) begin
       $fdisplay(file, "fifo_full_ticks %0d %0d", link, u_busy.full_ticks[link]);
