@@ -253,6 +253,7 @@ class Stimulus:
         self.accept_first = False
         self.reset_outstanding = False
         self.run_total = False
+        self.irq_meet = None
         self.timeout = None
         self.scenario = name
         for number, line in enumerate(text.splitlines(), 1):
@@ -343,6 +344,8 @@ class Stimulus:
             self.reset_outstanding = True
         elif key == "run_total":
             self.run_total = True
+        elif key == "irq_meet":
+            self.irq_meet = int(words[1], 0)
         elif key == "timeout":
             self.timeout = int(words[1], 0)
         else:

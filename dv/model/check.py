@@ -9,6 +9,7 @@ from pathlib import Path
 
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 import cbd_model  # noqa: E402
+from check_bus import Burst, BusChecker  # noqa: E402
 from cbd_model import POS_INF, bits_of  # noqa: E402
 
 ROOT = Path(__file__).resolve().parents[2]
@@ -37,6 +38,11 @@ class Observed:
         self.reset_outstanding = []
         self.reset_beats = []
         self.irq_rises = []
+        self.irq_falls = None
+        self.accept_responses = {}
+        self.dma_in = []
+        self.dma_bursts = None
+        self.bursts = []
         self.decided = []
         self.latency_max = None
         self.cycles = None
@@ -85,12 +91,30 @@ class Observed:
         elif key == "axil_accept":
             self.accepts.setdefault(number(words[1]), []).append(
                 (number(words[2]), number(words[3])))
+            if len(words) > 4:
+                self.accept_responses.setdefault(number(words[1]), []).append(number(words[4]))
         elif key == "reset_outstanding":
             self.reset_outstanding.append((number(words[1]), number(words[2])))
         elif key == "reset_wbeats":
             self.reset_beats.append((number(words[1]), number(words[2])))
         elif key == "irq_rise":
             self.irq_rises.append(number(words[1]))
+        elif key == "irq_falls":
+            self.irq_falls = self.irq_falls or []
+        elif key == "irq_fall":
+            self.irq_falls = self.irq_falls or []
+            self.irq_falls.append(number(words[1]))
+        elif key == "dma_in":
+            self.dma_in.append((number(words[1]), number(words[2]), int(words[3], 16)))
+        elif key == "dma_bursts":
+            self.dma_bursts = number(words[1])
+        elif key == "burst":
+            fields = [number(word) for word in words[1:8]]
+            fields = [None if value < 0 else value for value in fields[:2]] + fields[2:4] + \
+                [None if value < 0 else value for value in fields[4:6]] + fields[6:]
+            self.bursts.append(Burst(len(self.bursts), *fields))
+        elif key == "beat":
+            self.bursts[-1].beats.append(int(words[1], 16))
         elif key == "decided":
             self.decided.append((number(words[1]), number(words[2])))
         elif key == "latency_max":
@@ -843,6 +867,10 @@ class Checker:
         self.check_reset()
         self.check_run_totals()
         self.check_irq()
+        bus = BusChecker(self)
+        bus.check_bursts()
+        bus.check_irq_level()
+        bus.check_irq_meet()
         self.check_latency()
         if self.observed.cycles is None:
             self.failures.append("no cycles line")

@@ -326,7 +326,9 @@ def ideal_out(stim, model):
         if not frame.required:
             continue
         lines += [f"fr {record:032x}" for record in ideal_frame(stim, frame)]
-    lines += ["dma_stall_ticks 0", "latency_max 0", f"cycles {stim.end}"]
+    # No ring is set up, so the block writes no burst and never raises o_irq
+    lines += ["dma_stall_ticks 0", "dma_bursts 0", "irq_falls 0", "latency_max 0",
+              f"cycles {stim.end}"]
     return "\n".join(lines) + "\n"
 
 
@@ -379,6 +381,46 @@ class RoundTrip(unittest.TestCase):
                               "lm " + "0" * 32)
         checker = check.Checker(stim, check.Observed(flawed))
         self.assertFalse(checker.run())
+
+
+
+class Bursts(unittest.TestCase):
+    """Three list-mode records written as one burst once the oldest waited FLUSH_TIMEOUT."""
+
+    def run_log(self, issue, address=0x10000, beats=3):
+        stim = cbd_model.Stimulus("\n".join([
+            "build small", "reg 10 W 256 65536", "reg 30 W 264 64", "reg 50 W 60 40",
+            "end 3000"]), "bursts")
+        model = cbd_model.Model(stim)
+        records = [1 << 124 | index for index in range(3)]
+        lines = []
+        for access in stim.accesses:
+            lines.append(f"regwrite {access.cycle} {access.address} OKAY")
+            lines.append(f"axil_accept {access.cycle} {access.cycle} {access.cycle} "
+                         f"{access.cycle + 2}")
+        lines += [f"dma_in {1000 + index} 0 0x{record:032x}" for index, record in
+                  enumerate(records)]
+        lines.append(f"burst {issue} {issue} 0x{address:x} {beats} {issue + 4} {issue + 9} 0")
+        lines += [f"beat 0x{record:032x}" for record in records[:beats]]
+        lines += ["dma_stall_ticks 0", "dma_bursts 1", "irq_falls 0", "latency_max 0",
+                  "cycles 3000"]
+        checker = check.Checker(stim, check.Observed("\n".join(lines) + "\n"))
+        self.assertEqual(model.errors, [])
+        return checker.run(), checker.failures
+
+    def test_on_time(self):
+        passed, failures = self.run_log(1041)
+        self.assertTrue(passed, failures)
+
+    def test_early_late_and_misplaced(self):
+        for issue, address in ((1040, 0x10000), (1042, 0x10000), (1041, 0x10010),
+                               (1041, 0x103F0)):
+            passed, _ = self.run_log(issue, address)
+            self.assertFalse(passed, (issue, address))
+
+    def test_a_part_burst_may_leave_records(self):
+        passed, failures = self.run_log(1041, beats=2)
+        self.assertTrue(passed, failures)
 
 
 if __name__ == "__main__":
