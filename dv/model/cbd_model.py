@@ -254,6 +254,7 @@ class Stimulus:
         self.reset_outstanding = False
         self.run_total = False
         self.irq_meet = None
+        self.stop_boundary = False
         self.timeout = None
         self.scenario = name
         for number, line in enumerate(text.splitlines(), 1):
@@ -346,6 +347,8 @@ class Stimulus:
             self.run_total = True
         elif key == "irq_meet":
             self.irq_meet = int(words[1], 0)
+        elif key == "stop_boundary":
+            self.stop_boundary = True
         elif key == "timeout":
             self.timeout = int(words[1], 0)
         else:
@@ -459,6 +462,7 @@ class Run:
     links: int
     arms: list = field(default_factory=list)
     stop: int = None
+    stop_seen: int = None
     end: int = None
     ended_by_reset: bool = False
     stop_done: tuple = None
@@ -474,7 +478,10 @@ class Run:
         return cycle + self.offset
 
     def stop_ticks(self):
-        """Local time of the stop, as the bracket the write can take effect in."""
+        """Local time of the stop, as the bracket the write can take effect in, or exactly
+        when a link port showed TREADY fall."""
+        if self.stop_seen is not None:
+            return (self.local(self.stop_seen), self.local(self.stop_seen))
         return (self.local(self.stop), self.local(self.stop + WRITE_EFFECT))
 
     def applied_sets(self):
@@ -1577,13 +1584,15 @@ class Model:
         watermarks = {}
         signature = None
         ingested = {}
+        taken = {(cycle, link) for cycle, link, _ in stim.words}
         for _ in range(4):
             control = Control(stim, watermarks, responses)
             control.process()
             results = []
             for run in control.runs:
-                key = (run.key, run.stop, run.end, run.ended_by_reset, tuple(run.link_enable),
-                       tuple(run.lateness), tuple(run.silent_timeout))
+                run.stop_seen = self._stop_seen(run, taken)
+                key = (run.key, run.stop, run.stop_seen, run.end, run.ended_by_reset,
+                       tuple(run.link_enable), tuple(run.lateness), tuple(run.silent_timeout))
                 if key not in ingested:
                     ingested[key] = self._ingest(control, run)
                 results.append(replace(ingested[key], run=run))
@@ -1801,6 +1810,17 @@ class Model:
             stream.append(single)
         stream.sort(key=lambda single: single.key)
         return late, stream
+
+    def _stop_seen(self, run, taken):
+        """The first cycle with TREADY low after a stop write, where a link took a word in the
+        cycle before and had its next word refused from that cycle."""
+        if run.stop is None or run.ended_by_reset:
+            return None
+        if any(abs(when - run.stop) <= 2 * WRITE_EFFECT for when, _ in run.link_enable[1:]):
+            return None
+        seen = [cycle for cycle, link in self.refused
+                if run.stop <= cycle <= run.stop + WRITE_EFFECT and (cycle - 1, link) in taken]
+        return min(seen) if seen else None
 
     def _frames(self, result):
         run, table, watermark = result.run, result.table, result.watermark

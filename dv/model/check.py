@@ -796,6 +796,23 @@ class Checker:
             else:
                 self.info.append(f"{name}: {taken} singles taken and counted")
 
+    def check_stop_boundary(self):
+        """Some run must stop exactly on a frame boundary, seen at the link ports."""
+        if not self.stim.stop_boundary:
+            return
+        compared = {id(frame) for frame, _ in self.frame_pairs}
+        seen = [result.run for result in self.model.results if result.run.stop_seen is not None]
+        found = [result.run.number for result in self.model.results
+                 if result.run.stop_seen is not None and len(result.frames) > 1
+                 and result.frames[-1].truncated and result.frames[-1].length == (0, 0)
+                 and id(result.frames[-1]) in compared and id(result.frames[-2]) in compared]
+        if not found:
+            self.failures.append(f"stop_boundary: none of the {len(seen)} stops seen at the "
+                                 "ports fell on a frame boundary")
+        else:
+            self.info.append(f"stop_boundary: {len(seen)} stops seen at the ports, run "
+                             f"{found[0]} stopped on a boundary")
+
     # Interrupt
 
     def _irq_possible(self, bit, cycle):
@@ -866,6 +883,7 @@ class Checker:
         self.check_covers()
         self.check_reset()
         self.check_run_totals()
+        self.check_stop_boundary()
         self.check_irq()
         bus = BusChecker(self)
         bus.check_bursts()
