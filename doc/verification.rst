@@ -125,7 +125,7 @@ cycle and ``S`` is ``FRAME_START`` of the current run, with ``u=`` adding time u
        that one formed pairs, plus ``lead``
    * - ``expect lossless|latency|run_total|accept_first|busy_exact|cover <counter>``,
        ``expect frame_loss|bus_frame_loss``, ``expect reset_outstanding <cycle>``,
-       ``expect timeout <s>``, ``episode``
+       ``expect timeout <s>``, ``expect irq_meet <bit>``, ``expect stop_boundary``, ``episode``
      - Directives for the checker, passed on as ``#@`` comment lines
 
 The testbench ignores ``#@`` lines and copies them to the sent stimulus. The checker reads them:
@@ -135,7 +135,9 @@ blocked-merge burst and ``expect`` gives a masked read value. ``frame_loss`` let
 for a full frame ring, and then each header's lost count and ``FRAME_RECORDS_LOST`` must match the
 records missing from the frames found. ``bus_frame_loss`` lets a bus error cut frames, and then each
 run whose last frame is complete must balance its pairs and missing frame records against the records
-found and counted lost. A register write may carry the write
+found and counted lost. ``irq_meet`` turns on the trial check of a clear meeting a set (see interrupt
+level), and ``stop_boundary`` requires some run whose stop time was seen at the ports to stop exactly on
+a frame boundary, with both frames compared. A register write may carry the write
 strobe as a seventh field (``reg <cycle> W <addr> <data> <response> <wstrb>``). Only ``regs_strobe``
 uses it. Two kinds of stimulus line exist only for the testbench, and the sent stimulus drops them.
 
@@ -222,6 +224,92 @@ bracket overlaps a busy cycle fails. ``overflow``, ``dma_backpressure_50``, ``st
 
 We read the FIFO count at the RAM ports rather than take the ``fifo_full`` bit of the lane events,
 because that bit is the ingress's own decision and is what the accountant counts.
+
+DMA bursts
+~~~~~~~~~~
+
+The bus monitor (``cbd_axi_monitor``) logs every burst of the AXI4 master: the cycle AWVALID rose, the
+address handshake, AWADDR and AWLEN, the data of every beat, the WLAST cycle and the response. No port
+shows when a record starts to wait in the DMA, so the monitor also logs every record handed to the DMA
+at the ports of ``u_dma`` (``i_lm_valid`` for list-mode records, ``i_fr_valid`` with ``o_fr_ready`` for
+frame records), with its cycle and data. The checker (``dv/model/check_bus.py``) takes the ring layout
+and ``FLUSH_TIMEOUT`` of each cycle from the model's register history and checks every burst.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Rule
+     - Check
+   * - Form
+     - AWADDR is 16-byte aligned, the burst has 1 to 16 beats, WLAST comes on the last beat and the
+       burst stays within one 4 KB page
+   * - Ring
+     - The kind of every beat names one ring (kinds 1 and 2 list-mode, 8 to C frame), and the burst lies
+       between that ring's ``BASE`` and ``BASE`` + 16 ``SIZE`` in force. A burst to a ring that is off
+       fails
+   * - Slot
+     - Each burst starts at the slot after the previous burst of its ring, from slot 0 after reset or a
+       new layout. After an error response both rings start again at the slot after their last burst
+       with an OKAY response, and no burst may start between the error response and the write of
+       ``COMMAND.DMA_ERROR_CLEAR``
+   * - Records
+     - The beats of each ring are the records handed to the DMA for that ring, unchanged and in order,
+       with the lost ones left out
+   * - Issue time
+     - Every burst rises no earlier than the cycle after it is due, and no later than the cycle after
+       the first free cycle from then, one burst of the other ring excepted. A burst with fewer than 16
+       beats that does not end on a 4 KB boundary or at the end of the ring must not be issued while 16
+       records were waiting. A burst that ends there cannot grow, and it may rise from the cycle after
+       its last record is in the buffer
+   * - Turns
+     - A burst that follows a burst of the same ring must not rise after a burst of the other ring was
+       due
+
+The specification says when a burst is issued but not how the DMA samples its buffer, so we read it
+as follows. A record handed over in cycle c is in the buffer from cycle c + 1. A burst is due in the
+first cycle in which 16 records of its ring are in the buffer, or in which its oldest record has been
+there for ``FLUSH_TIMEOUT`` cycles, counting that cycle. A decision in a cycle sees only the handshakes
+of earlier cycles, and AWVALID rises in the next cycle. A cycle is free when AWVALID is low, fewer than
+four bursts are outstanding and the DMA is not stopped by an error. For example, with ``FLUSH_TIMEOUT``
+40, one record handed over in cycle 10,000 and an idle bus, AWVALID must rise in cycle 10,041 exactly.
+``FLUSH_TIMEOUT`` 0 and 1 both make a record due in cycle c + 1.
+
+The specification names only two reasons to issue a burst, 16 records waiting and the flush timeout.
+The block also issues a burst that reaches a 4 KB boundary as soon as its records are waiting. In
+``apply_energy`` three records handed over in cycles 15,879, 15,880 and 15,885 fill the slots up to
+0x101000 and go as one burst in cycle 15,887, long before ``FLUSH_TIMEOUT`` 256 has passed. We read such
+a burst as full and allow it, and the interface specification should say so.
+
+A burst is not timed when its oldest record, or the sixteenth record from it, could stand for more than
+one handed record (equal records of which some were lost), when a write to ``FLUSH_TIMEOUT`` or an error
+response falls between its oldest record and its issue, or when the model leaves the ring layout open.
+The log gives the bursts placed and timed, the turns checked and every such case.
+
+Interrupt level
+~~~~~~~~~~~~~~~
+
+The testbench logs every rise and fall of ``o_irq``. The checker builds each ``IRQ_STATUS`` bit from the
+model's brackets, except that a write to ``IRQ_STATUS`` or ``IRQ_ENABLE`` takes effect between the
+cycle after its address and data handshakes and its response. In every cycle in which an enabled bit
+must be set, ``o_irq`` must be high, and in every cycle in which no enabled bit can be set it must be
+low. The specification makes ``o_irq`` the OR of the enabled bits, so no latency is allowed. Cycles that
+the brackets leave open, and the reset cycles, are not checked, and the log gives the cycles decided.
+``DMA_ERROR`` under a forced bus error, and frame written and frame record lost with ``frame_loss`` or
+``bus_frame_loss``, are left open, because the model does not time them.
+
+A clear meeting a set of the same bit is placed in ``irq_clear_meets_set``. The ``SYNC_MISMATCH``
+interrupt is enabled and 25 trials each write ``IRQ_STATUS`` to clear it, with a mismatching
+``i_time_sync`` pulse moved one cycle per trial from 12 cycles before the write to 12 after. Every trial
+starts with the bit clear and ends with a read. With the ``irq_meet`` directive, every trial whose read
+finds the bit clear must show a rise and fall of ``o_irq``, so no set was lost. The fall comes at the same
+offset from the write in all of them, and one trial must rise exactly at that offset and stay high.
+That is the trial in which the set and the clear meet, and the bit stays set as the specification
+requires.
+
+The host model learns of every ring layout write that the register stimulus gets OKAY for, and reads the
+layout again when one came, also during its own reads. So it follows a layout written back to its old
+value, and a ``BASE`` is never read half old and half new.
 
 Decision latency
 ~~~~~~~~~~~~~~~~
@@ -370,9 +458,9 @@ than the usual 600 s.
      - Meaning
    * - ``dma_stall <first> <last>``
      - A run of cycles in which ``o_axi_awvalid`` or ``o_axi_wvalid`` is high with its ready low
-   * - ``axil_accept <issue> <address> <data>``
-     - The cycles of the address handshake and of the W or R handshake of the register access issued
-       in ``issue``
+   * - ``axil_accept <issue> <address> <data> <response>``
+     - The cycles of the address handshake, of the W or R handshake and of the B or R handshake of the
+       register access issued in ``issue``
    * - ``reset_outstanding <cycle> <bursts>``
      - AXI4 bursts whose address was taken and whose response had not returned when a reset began,
        one line for every reset after the first
@@ -381,6 +469,14 @@ than the usual 600 s.
        per link
    * - ``sorter_stall <first> <last>``, ``sorter_stall_ticks <ticks>``
      - A run of cycles in which the merge offered an item and the sorter did not take it, and the total
+   * - ``dma_in <cycle> <ring> <record>``
+     - A record handed to the DMA, ring 0 list-mode and 1 frame
+   * - ``burst <rise> <address cycle> <AWADDR> <beats> <WLAST cycle> <response cycle> <BRESP>``,
+       ``beat <data>``, ``dma_bursts <count>``
+     - Every burst in address order, followed by its beats, and the number of bursts. A cycle the
+       burst never reached before a reset is -1
+   * - ``irq_rise <cycle>``, ``irq_fall <cycle>``, ``irq_falls <count>``
+     - The first cycle of each level of ``o_irq``, and the number of falls
    * - ``busy_exact``
      - The scenario carries ``expect busy_exact``, so every FIFO-full and sorter stall counter must be
        decided to the tick. The testbench takes this directive out of the sent stimulus
@@ -393,7 +489,9 @@ In three places the model takes the block's behaviour as given and checks everyt
 A word is taken in the cycle the testbench saw its handshake, and since TREADY rises one cycle after the
 start takes effect, the first word taken in a run also bounds when frames 0 and 1 opened. The stop
 time is read from the length of the truncated frame and must lie within the bracket of the stop write, and
-the decay factor of that frame is checked for the length found. A blocked link keeps more singles than its
+the decay factor of that frame is checked for the length found. When a link took a word in the cycle
+before and has its next word refused from a cycle inside the bracket, that cycle is the first with TREADY
+low, and the model takes the stop time from it exactly (unless a ``LINK_ENABLE`` write is near). A blocked link keeps more singles than its
 64 FIFO entries, because the merge holds a few more words, and how many of them are singles depends on
 the heartbeats held with them. The specification does not give that number, so the checker decides each
 burst single by the FIFO occupancy the testbench saw when the single was written. The cycles from taking
@@ -453,8 +551,10 @@ What is checked
      - Zero with ``lossless``, otherwise by conservation as above
    * - Interrupt
      - Every rise of ``o_irq`` falls where an enabled ``IRQ_STATUS`` bit may be set. A read that finds
-       an enabled bit set, after one that found none, needs a rise between them. The testbench logs
-       rises only, so a stuck-high ``o_irq`` is found only through the second rule
+       an enabled bit set, after one that found none, needs a rise between them. The level must be high
+       or low wherever the model decides it, as under interrupt level
+   * - DMA bursts
+     - Form, ring, slot, records, issue time and turns of every burst, as under DMA bursts
    * - Decision latency
      - At most ``LATENESS`` + ``DELAY`` (ticks, rounded up) + 64 cycles for every single the testbench
        measures under the premise, in every scenario. With ``latency`` the same for every single whose
@@ -536,6 +636,13 @@ Every scenario runs on the small build unless marked large.
        by command and pulse, the sync mismatch interrupt
    * - ``regs_strobe``
      - Partial writes
+   * - ``irq_clear_meets_set``
+     - A clear of ``IRQ_STATUS.SYNC_MISMATCH`` meeting its set by a time sync pulse, in 25 trials one
+       cycle apart
+   * - ``stop_on_boundary``
+     - 21 runs whose stop writes step one cycle across the end of frame 0, with a heartbeat on link 0
+       in every cycle around each stop. One run stops exactly on the boundary, so frame 0 closes at its
+       full length and frame 1 is written with length 0, truncated
    * - ``apply_energy``, ``apply_window_delay``, ``apply_policy``
      - Settings armed mid-traffic and applied by timestamp, windows ending on either side of
        ``APPLY_TIME``
@@ -638,10 +745,19 @@ Not checked
 The order of list-mode records, which the specification leaves free, ``WR_PTR`` and ``RD_PTR`` values during a run
 (they are compared only before the first run and after a change of ring layout, or where the scenario
 gives them), the ``DMA idle`` bit while records may be on their way, the ``frame closing`` status bit,
-the falling edges of the interrupt output, and frames still open when the simulation ends. A stop
-exactly on a boundary has no scenario, because the stop time is only known to within the write bracket.
-The testbench host notices a new ring layout only by a changed base or size, so a scenario that turns a
-ring off and on again moves it, and it changes a layout only between two host visits.
+the level of the interrupt output where the model leaves a status bit open, and frames still open when
+the simulation ends.
+
+The specification gives no atomic read of a ring's layout and pointers and no snapshot register. None
+is needed for the layout, which changes only by software writes while the DMA is idle, and each pointer
+is a single register. The host reads them one at a time as a driver would.
+
+Of the requests that meet in one cycle, a clear of ``IRQ_STATUS`` meeting a set
+(``irq_clear_meets_set``) and a stop on a frame boundary (``stop_on_boundary``) are placed. A read and a
+write accepted in the same cycle is not tested, because the register master issues one access at a
+time. ``ARM`` and a stop are both register writes, and the slave serves one access at a time, so they
+cannot meet at the ports. The specification gives no outcome for a ``RD_PTR`` write meeting a
+``WR_PTR`` update, and the two are separate registers.
 
 Results
 -------
@@ -680,6 +796,20 @@ place.
        ``throughput_ref_all`` count 2,514, 12,678 and 5,523 sorter stall ticks
    * - ``reset_first_cycle``
      - 4 bursts outstanding at the forced reset
+   * - DMA bursts, the 73 scenarios of the small build (``dv/run_tests.py``)
+     - 15,225 bursts placed in their rings and 15,224 timed against the 146,291 records handed to the
+       DMA, 12,445 turns checked. The one burst not timed waited across a ``FLUSH_TIMEOUT`` write in
+       ``regs``
+   * - Interrupt level, the same scenarios
+     - Decided and matched in 214,613 cycles high and 6,513,284 cycles low
+   * - ``irq_clear_meets_set``
+     - Each clear takes effect 5 cycles after its write is issued. The set placed in that cycle
+       (pulse 1 cycle after the write) leaves the bit set, and every earlier set is cleared after a
+       one-cycle or longer rise of ``o_irq``
+   * - ``stop_on_boundary``
+     - All 21 stop times are seen at the ports. The run whose stop write came 4 cycles before the
+       boundary stops on it, and its frame 0 (full length) and frame 1 (length 0, truncated) match
+       the model
    * - The AXI4-Stream checker against a copy of the detector that drops a refused word
      - ``reset_midtraffic`` fails on ``TVALID dropped before the handshake`` on links 3, 4 and 5
 
