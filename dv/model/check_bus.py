@@ -95,7 +95,8 @@ class BusChecker:
             return
         for first, last in self._segments():
             bursts = [burst for burst in observed.bursts
-                      if first <= max(burst.issue, burst.accept, burst.last) < last]
+                      if first <= max(cycle for cycle in (burst.issue, burst.accept, burst.last, -1)
+                                      if cycle is not None) < last]
             arrivals = [(cycle, ring, data) for cycle, ring, data in observed.dma_in
                         if first <= cycle < last]
             self._check_segment(first, last, bursts, arrivals)
@@ -136,7 +137,7 @@ class BusChecker:
             burst.ring = rings.pop()
         errors = self._errors(first, last, bursts)
         self._check_addresses(bursts, errors)
-        self._check_order(bursts, arrivals, errors, last)
+        self._check_order(bursts, arrivals, errors)
 
     def _layout(self, ring, cycle):
         block = RING_BLOCKS[ring]
@@ -246,7 +247,7 @@ class BusChecker:
                 values.add(None)
         return values
 
-    def _check_order(self, bursts, arrivals, errors, last):
+    def _check_order(self, bursts, arrivals, errors):
         complete = [burst for burst in bursts if burst.ring is not None and burst.issue is not None]
         complete.sort(key=lambda burst: burst.issue)
         issues = defaultdict(list)
@@ -270,7 +271,6 @@ class BusChecker:
             held = bisect.bisect_right(accepts, cycle) - bisect.bisect_left(responses, cycle)
             return held < OUTSTANDING_MAX
 
-        order = {}
         for ring in (0, 1):
             mine = [burst for burst in complete if burst.ring == ring]
             written = [beat for burst in mine for beat in burst.beats]
@@ -283,7 +283,6 @@ class BusChecker:
             unique = [early == late for early, late in zip(earliest, latest)]
             position = 0
             for burst in mine:
-                order[burst.number] = (position, ring)
                 burst.ready = self._ready(burst, position, earliest, unique, handed, errors)
                 position += len(burst.beats)
 
@@ -392,7 +391,6 @@ class BusChecker:
             unknown |= {cbd_model.IRQ_FRAME_LOST, cbd_model.IRQ_FRAME_WRITTEN}
         high_cycles = low_cycles = 0
         for first, last in self._segments():
-            # The first reset cycle still shows the old registers
             segment = self.control.segment_at(first)
             tracks, enables = self._irq_tracks(segment, first, last)
             points = {first, last}
