@@ -305,13 +305,18 @@ class BusChecker:
                     full_from < burst.issue:
                 self.fail(f"{burst}: {burst.length} beats while 16 records were waiting from "
                           f"{full_from}")
-            # The first free decision cycle from the due one, passing one turn of the other ring
+            # The first free decision cycle from the due one. An earlier burst of the same ring
+            # may take it, and so may one burst of the other ring after each of those.
             cycle, passed, late = due, False, False
             while cycle < burst.issue - 1:
                 if not free(cycle):
                     cycle += 1
                     continue
                 others = [other for other in issues.get(cycle + 1, []) if other is not burst]
+                if others and others[0].ring == burst.ring and others[0].number < burst.number:
+                    passed = False
+                    cycle += 1
+                    continue
                 if others and others[0].ring != burst.ring and not passed:
                     passed = True
                     cycle += 1
