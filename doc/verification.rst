@@ -281,6 +281,13 @@ The block also issues a burst that reaches a 4 KB boundary as soon as its record
 0x101000 and go as one burst in cycle 15,887, long before ``FLUSH_TIMEOUT`` 256 has passed. We read such
 a burst as full and allow it, and the interface specification should say so.
 
+The flush timeout is counted from the wrong cycle after a backlog. When 16-record bursts drain a backlog,
+the part burst left at its end goes ``FLUSH_TIMEOUT`` cycles after the last full burst, not after its
+oldest record was handed over. In ``dma_flush_backlog`` twelve records wait from cycle 6,350 behind a
+memory stalling half the cycles, the last full burst goes in cycle 6,478 and the bus is free from cycle
+6,606, but AWVALID rises only in cycle 6,734. ``stress_all_4ns`` shows the same once, 75 cycles late.
+``dma_flush_backlog`` is known-failing for it.
+
 A burst is not timed when its oldest record, or the sixteenth record from it, could stand for more than
 one handed record (equal records of which some were lost), when a write to ``FLUSH_TIMEOUT`` or an error
 response falls between its oldest record and its issue, or when the model leaves the ring layout open.
@@ -607,6 +614,9 @@ Every scenario runs on the small build unless marked large.
      - Memory stalling 10% and 50% of cycles across four frame switches, lossless
    * - ``dma_ring_full``
      - A 64-record list-mode ring and a slow host, records lost for a full ring
+   * - ``dma_flush_backlog`` (known)
+     - Runs of dense arrivals under all pairs into a memory stalling 50% of cycles, so that a part burst
+       is left behind each backlog and must still go ``FLUSH_TIMEOUT`` after its oldest record
    * - ``dma_error``
      - An error response on the sixth burst with bursts outstanding, ``lost_bus``, ``DMA_ERROR`` status
        and interrupt, ``DMA_ERROR_CLEAR`` and recovery
@@ -802,6 +812,13 @@ place.
        ``regs``
    * - Interrupt level, the same scenarios
      - Decided and matched in 214,613 cycles high and 6,513,284 cycles low
+   * - DMA bursts, the 11 scenarios of the large build (``dv/run_tests.py``)
+     - 13,980 bursts placed against 224,910 records handed to the DMA, 11,830 turns checked. Every burst
+       is timed, and one of ``stress_all_4ns`` is late (the flush after a backlog above), so
+       ``stress_all_4ns`` now fails
+   * - ``dma_flush_backlog``
+     - Fails as expected on four part bursts, each 256 cycles after the last full burst before it and
+       128 to 155 cycles after the bus was free
    * - ``irq_clear_meets_set``
      - Each clear takes effect 5 cycles after its write is issued. The set placed in that cycle
        (pulse 1 cycle after the write) leaves the bit set, and every earlier set is cleared after a
