@@ -1,8 +1,10 @@
 // One host ring of the output DMA with its record buffer. A record is taken only when the buffer has
 // room and the allocation pointer can advance without reaching the host's read pointer, and every
 // buffered or in-flight record thus owns a ring slot. We request a burst of the oldest waiting records
-// when a full burst is waiting (16 beats, fewer up to a 4 KB boundary or the ring end) or the flush
-// timer runs out, and the write pointer follows the OKAY responses.
+// when a full burst is waiting (16 beats, fewer up to a 4 KB boundary or the ring end) or the oldest
+// waiting record has waited the flush timeout, and the write pointer follows the OKAY responses. Every
+// record is stamped with the cycle count as it enters, and the age of the record behind a full burst is
+// taken from its stamp, so a record left behind a backlog is timed from its own arrival.
 module cbd_dma_ring
   import cbd_pkg::*;
 #(
@@ -99,6 +101,11 @@ module cbd_dma_ring
   logic                    settle_r;
   logic [TIMER_W-1:0]      timer_r;
   logic [TIMER_W-1:0]      timer_nxt;
+  logic [TIMER_W-1:0]      clock_r;
+  logic [BUF_ADDR_W-1:0]   behind_addr;
+  logic                    behind_read;
+  logic [TIMER_W-1:0]      behind_stamp;
+  logic                    reload_r;
   logic                    flush_due;
   logic                    full_burst_waiting;
   logic [LEN_W-1:0]        req_len;
@@ -176,6 +183,23 @@ module cbd_dma_ring
     .o_rd_data(o_rd_data)
   );
 
+  // Arrival stamps
+  assign behind_addr = buf_wr_r - BUF_ADDR_W'(waiting_r) + BUF_ADDR_W'(cap_r);
+  assign behind_read = waiting_r > FILL_W'(cap_r);
+
+  cbd_ram_1r1w #(
+    .DEPTH(DEPTH),
+    .WIDTH(TIMER_W)
+  ) u_stamps (
+    .i_clk    (i_clk),
+    .i_wr_en  (i_push),
+    .i_wr_addr(buf_wr_r),
+    .i_wr_data(clock_r),
+    .i_rd_en  (behind_read),
+    .i_rd_addr(behind_addr),
+    .o_rd_data(behind_stamp)
+  );
+
   // Burst request
   assign full_burst_waiting = waiting_r >= FILL_W'(cap_r);
   assign flush_due = timer_r >= i_flush_timeout;
@@ -232,9 +256,10 @@ module cbd_dma_ring
   // Waiting records and flush timer
   assign waiting_left = waiting_r - FILL_W'(grant_len);
 
-  // We restart the timer after a full burst, because keeping the older start would flush the
-  // records left behind in tiny bursts. Such a record can wait up to flush_timeout cycles after
-  // that burst.
+  // The stamp of the first record behind a full burst is read in the grant cycle and gives the
+  // timer in the cycle after, while settle_r holds the request back. A stamp is 16 bits, so a
+  // record that waited 65,536 cycles or more behind the bursts ahead of it is timed from a
+  // later start.
   always_comb begin
     waiting_nxt = waiting_left + FILL_W'(i_push);
     if (i_halt) begin
@@ -243,8 +268,8 @@ module cbd_dma_ring
 
     if (i_halt || waiting_left == '0) begin
       timer_nxt = TIMER_W'(i_push);
-    end else if (grant_len == FULL_BURST) begin
-      timer_nxt = TIMER_W'(1);
+    end else if (reload_r) begin
+      timer_nxt = clock_r - behind_stamp + 1'b1;
     end else if (timer_r == '1) begin
       timer_nxt = timer_r;
     end else begin
@@ -294,6 +319,8 @@ module cbd_dma_ring
       fill_r    <= '0;
       waiting_r <= '0;
       timer_r   <= '0;
+      clock_r   <= '0;
+      reload_r  <= 1'b0;
       settle_r  <= 1'b1;
     end else begin
       buf_wr_r  <= buf_wr_nxt;
@@ -301,6 +328,8 @@ module cbd_dma_ring
       fill_r    <= fill_nxt;
       waiting_r <= waiting_nxt;
       timer_r   <= timer_nxt;
+      clock_r   <= clock_r + 1'b1;
+      reload_r  <= i_grant && waiting_left != '0 && !i_halt;
       settle_r  <= i_grant || i_rewind || cfg_change;
     end
   end
@@ -379,6 +408,46 @@ module cbd_dma_ring
   a_burst_inside_page :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_req_valid |-> 32'(o_req_addr[11:0]) + 32'(o_req_len) * RECORD_BYTES <= 4096);
+
+  // Arrival cycles of the waiting records. The oldest one must get a request once it has waited
+  // the flush timeout, and a part burst must not go before that.
+  longint unsigned cycle_count;
+  longint unsigned arrivals_q[$];
+  longint unsigned oldest_age;
+  longint unsigned flush_wait;
+
+  // verilator lint_off BLKSEQ
+  always @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cycle_count = 0;
+      arrivals_q.delete();
+    end else begin
+      a_arrivals_match_waiting : assert (arrivals_q.size() == 32'(waiting_r));
+
+      flush_wait = (i_flush_timeout == '0) ? 1 : longint'(i_flush_timeout);
+      if (arrivals_q.size() != 0) begin
+        oldest_age = cycle_count - arrivals_q[0];
+        if (!settle_r && oldest_age >= flush_wait && oldest_age < (1 << TIMER_W)) begin
+          a_flush_wait_bounded : assert (o_req_valid);
+        end
+        if (o_req_valid && !full_burst_waiting) begin
+          a_part_burst_not_early : assert (oldest_age >= flush_wait);
+        end
+      end
+
+      if (i_halt) begin
+        arrivals_q.delete();
+      end
+      for (int beat = 0; beat < 32'(grant_len); beat++) begin
+        void'(arrivals_q.pop_front());
+      end
+      if (i_push) begin
+        arrivals_q.push_back(cycle_count);
+      end
+      cycle_count++;
+    end
+  end
+  // verilator lint_on BLKSEQ
 `endif
 
 endmodule

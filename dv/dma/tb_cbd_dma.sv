@@ -189,6 +189,7 @@ module tb_cbd_dma;
   int unsigned               lm_percent = 0;
   int unsigned               fr_percent = 0;
   bit                        lm_once = 1'b0;
+  int unsigned               lm_run_left = 0;
   bit                        fr_once = 1'b0;
   int unsigned               host_period[RINGS] = '{1, 1};
   int unsigned               host_batch[RINGS] = '{4, 4};
@@ -251,6 +252,14 @@ module tb_cbd_dma;
   bit                        probe_offer_seen = 1'b0;
   bit                        probe_aw_seen = 1'b0;
   logic [7:0]                probe_awlen;
+  bit                        backlog_armed = 1'b0;
+  longint unsigned           backlog_number;
+  int unsigned               backlog_slot;
+  longint unsigned           backlog_offer = 0;
+  longint unsigned           backlog_aw = 0;
+  bit                        backlog_offer_seen = 1'b0;
+  bit                        backlog_aw_seen = 1'b0;
+  logic [7:0]                backlog_awlen;
 
   int unsigned               stall_percents[3] = '{0, 10, 50};
 
@@ -502,6 +511,18 @@ module tb_cbd_dma;
     end
     if (int'(u_dut.outstanding) > outstanding_max) outstanding_max = int'(u_dut.outstanding);
     if (u_dut.lm_ring_full && u_dut.outstanding >= 2 && !u_dut.lm_empty) full_with_outstanding++;
+    if (backlog_armed) begin
+      if (lm_valid && 64'(lm_record[119:64]) == backlog_number) begin
+        backlog_offer_seen = 1'b1;
+        backlog_offer      = cycle;
+      end
+      if (backlog_offer_seen && !backlog_aw_seen && awvalid &&
+          awaddr == base[LIST] + HOST_ADDR_W'(backlog_slot) * RECORD_BYTES) begin
+        backlog_aw_seen = 1'b1;
+        backlog_aw      = cycle;
+        backlog_awlen   = awlen;
+      end
+    end
     if (probe_armed) begin
       if (!probe_offer_seen && (lm_valid || (fr_valid && fr_ready))) begin
         probe_offer_seen = 1'b1;
@@ -564,7 +585,7 @@ module tb_cbd_dma;
       lm_valid <= 1'b0;
       fr_valid <= 1'b0;
     end else begin
-      if (lm_once || offer_after_reset || $urandom_range(99) < lm_percent) begin
+      if (lm_once || lm_run_left != 0 || offer_after_reset || $urandom_range(99) < lm_percent) begin
         lm_valid  <= 1'b1;
         lm_record <= make_record(LIST, next_number[LIST]);
         lm_slot   <= fslot_t'(2'($urandom_range(3)));
@@ -574,6 +595,7 @@ module tb_cbd_dma;
         end
         next_number[LIST]++;
         lm_once = 1'b0;
+        if (lm_run_left != 0) lm_run_left--;
       end else begin
         lm_valid <= 1'b0;
       end
@@ -683,6 +705,38 @@ module tb_cbd_dma;
                      timeout, records, probe_aw - probe_offer, int'(probe_awlen) + 1, expected));
     end
     drain($sformatf("flush %0d", timeout));
+  endtask
+
+  // Full bursts pile up behind a stalled bus, and the part burst left behind them must still leave
+  // max(timeout, 1) + 1 cycles after its oldest record was offered. The ring starts at slot 0 of
+  // a 4 KB page, so only the last burst is short.
+  task automatic backlog_flush(int unsigned timeout, int unsigned full_bursts, int unsigned rest,
+                               int unsigned hold);
+    longint unsigned expected;
+    configure(LIST, 64'h0000_0001_0040_0000, LM_SIZE);
+    flush_timeout = 16'(timeout);
+    run(4);
+    u_mem.set_stall(100, 100, 0);
+    backlog_slot       = full_bursts * BURST_MAX;
+    backlog_number     = next_number[LIST] + 64'(backlog_slot);
+    backlog_offer_seen = 1'b0;
+    backlog_aw_seen    = 1'b0;
+    backlog_armed      = 1'b1;
+
+    lm_run_left = backlog_slot + rest;
+    while (lm_run_left != 0) @(posedge clk);
+    run(hold);
+    u_mem.set_stall(0, 0, 0);
+
+    while (!backlog_aw_seen) @(posedge clk);
+    backlog_armed = 1'b0;
+    expected = 64'((timeout > 1) ? timeout : 1) + 1;
+    if (backlog_aw - backlog_offer != expected || int'(backlog_awlen) + 1 != int'(rest)) begin
+      fail($sformatf("backlog flush %0d: %0d records left after %0d cycles in %0d beats, expected %0d cycles",
+                     timeout, rest, backlog_aw - backlog_offer, int'(backlog_awlen) + 1, expected));
+    end
+    drain($sformatf("backlog flush %0d", timeout));
+    configure(LIST, LM_BASE, LM_SIZE);
   endtask
 
   task automatic measure_throughput(int unsigned b_latency, output real rate);
@@ -820,6 +874,7 @@ module tb_cbd_dma;
     probe_flush(LIST, 37, 1, 1);
     probe_flush(LIST, 200, 5, 7);
     probe_flush(FRAME, 50, 3, 4);
+    backlog_flush(300, 6, 5, 40);
 
     // Splits at 4 KB boundaries and ring ends
     flush_timeout = 16'd16;
