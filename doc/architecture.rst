@@ -237,6 +237,21 @@ and the visible write pointer moves only as responses return. Up to four bursts 
 rings take turns when both have a burst ready. An error response stops the DMA with the write pointer at the
 failed burst until software clears the error.
 
+Each ring keeps a flush timer that holds the age of its oldest waiting record. When a burst takes every
+waiting record, the timer starts again with the next record that arrives. When a full burst leaves records
+behind, the next one becomes the oldest, and its age has to come from when it arrived, not from the burst.
+We stamp every record with a free-running 16-bit cycle count as it enters and keep the stamps in a small RAM
+beside the record buffer (``u_stamps``). Whenever more records wait than the next full burst takes, the
+ring reads the stamp of the first record behind that burst. In the cycle after a grant the timer is loaded
+from that stamp, while the request is held back anyway for the issue position to settle, so the stamp
+costs no extra cycle. For example, with ``FLUSH_TIMEOUT`` 256 and a record that arrives in cycle 6,350
+behind a backlog, the ring asks for the part burst in cycle 6,606 however late the full bursts ahead of it
+went, and AWVALID rises in cycle 6,607 if the bus is free.
+
+The stamps are 16 bits wide, so a record that waits 65,536 cycles or more behind the bursts ahead of it
+(a bus stalled that long) gets an age that has wrapped, and it can go up to ``FLUSH_TIMEOUT`` cycles late.
+The stamp RAMs hold 2,560 bits in flops (128 by 16 for list-mode records, 32 by 16 for frame records).
+
 Control and apply
 -----------------
 

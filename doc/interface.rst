@@ -714,11 +714,14 @@ records. The ring is empty when they are equal. The block keeps one slot free, s
 and in flight, so a record is never written over an unread slot. A list-mode record that finds the ring full
 is dropped and counted under ``lost_ring`` in its frame.
 
-Records are written in bursts of up to 16 beats. A burst never crosses a 4 KB boundary or the end of the
-ring. A burst is issued when 16 records of a ring are waiting or when the oldest waiting record has waited
-``FLUSH_TIMEOUT`` cycles. When both rings have a burst ready they take turns. Up to four bursts can be
-outstanding. ``WR_PTR`` advances past a burst only when its response returns OKAY, and responses return in
-order because every burst uses ID 0. Software may read slots up to ``WR_PTR`` and then write ``RD_PTR``.
+Records are written in bursts of up to 16 beats. A burst never crosses a 4 KB boundary or the end of the ring.
+A burst is issued when 16 records of a ring are waiting or when the oldest waiting record has waited
+``FLUSH_TIMEOUT`` cycles. A burst that reaches a 4 KB boundary or the end of the ring cannot grow, and it is
+issued as soon as all of its records are waiting. After the bus has stalled for 65,536 cycles or more, a
+record left behind a full burst can be flushed up to ``FLUSH_TIMEOUT`` cycles late. When both rings have a
+burst ready they take turns. Up to four bursts can be outstanding. ``WR_PTR`` advances past a burst only when
+its response returns OKAY, and responses return in order because every burst uses ID 0. Software may read
+slots up to ``WR_PTR`` and then write ``RD_PTR``.
 
 An error response (``bresp`` other than OKAY) stops the DMA. ``WR_PTR`` stays at the start of the failed
 burst, every record after it (in later bursts, buffered, or arriving while stopped) is dropped and counted

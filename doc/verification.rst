@@ -275,18 +275,15 @@ four bursts are outstanding and the DMA is not stopped by an error. For example,
 40, one record handed over in cycle 10,000 and an idle bus, AWVALID must rise in cycle 10,041 exactly.
 ``FLUSH_TIMEOUT`` 0 and 1 both make a record due in cycle c + 1.
 
-The specification names only two reasons to issue a burst, 16 records waiting and the flush timeout.
-The block also issues a burst that reaches a 4 KB boundary as soon as its records are waiting. In
-``apply_energy`` three records handed over in cycles 15,879, 15,880 and 15,885 fill the slots up to
-0x101000 and go as one burst in cycle 15,887, long before ``FLUSH_TIMEOUT`` 256 has passed. We read such
-a burst as full and allow it, and the interface specification should say so.
+A burst that reaches a 4 KB boundary or the end of the ring cannot grow, and the interface specification
+lets it go as soon as its records are waiting. In ``apply_energy`` three records handed over in cycles
+15,879, 15,880 and 15,885 fill the slots up to 0x101000 and go as one burst in cycle 15,887, long before
+``FLUSH_TIMEOUT`` 256 has passed.
 
-The flush timeout is counted from the wrong cycle after a backlog. When 16-record bursts drain a backlog,
-the part burst left at its end goes ``FLUSH_TIMEOUT`` cycles after the last full burst, not after its
-oldest record was handed over. In ``dma_flush_backlog`` twelve records wait from cycle 6,350 behind a
-memory stalling half the cycles, the last full burst goes in cycle 6,478 and the bus is free from cycle
-6,606, but AWVALID rises only in cycle 6,734. ``stress_all_4ns`` shows the same once, 75 cycles late.
-``dma_flush_backlog`` is known-failing for it.
+The part burst left behind a backlog is timed from its oldest record. In ``dma_flush_backlog`` twelve
+records wait from cycle 6,350 behind a memory stalling half the cycles, the last full burst goes in cycle
+6,478, and AWVALID of the part burst rises in cycle 6,607, the first cycle the rule allows. Before the
+ring kept arrival stamps, it rose in cycle 6,734, ``FLUSH_TIMEOUT`` after the last full burst.
 
 A burst is not timed when its oldest record, or the sixteenth record from it, could stand for more than
 one handed record (equal records of which some were lost), when a write to ``FLUSH_TIMEOUT`` or an error
@@ -614,7 +611,7 @@ Every scenario runs on the small build unless marked large.
      - Memory stalling 10% and 50% of cycles across four frame switches, lossless
    * - ``dma_ring_full``
      - A 64-record list-mode ring and a slow host, records lost for a full ring
-   * - ``dma_flush_backlog`` (known)
+   * - ``dma_flush_backlog``
      - Runs of dense arrivals under all pairs into a memory stalling 50% of cycles, so that a part burst
        is left behind each backlog and must still go ``FLUSH_TIMEOUT`` after its oldest record
    * - ``dma_error``
@@ -813,12 +810,12 @@ place.
    * - Interrupt level, the same scenarios
      - Decided and matched in 214,613 cycles high and 6,513,284 cycles low
    * - DMA bursts, the 11 scenarios of the large build (``dv/run_tests.py``)
-     - 13,980 bursts placed against 224,910 records handed to the DMA, 11,830 turns checked. Every burst
-       is timed, and one of ``stress_all_4ns`` is late (the flush after a backlog above), so
-       ``stress_all_4ns`` now fails
+     - 13,980 bursts placed against 224,910 records handed to the DMA, 11,830 turns checked, every burst
+       timed. One burst of ``stress_all_4ns`` was late there (the flush after a backlog above). With
+       arrival stamps ``stress_all_4ns`` passes, its 2,938 bursts placed and timed
    * - ``dma_flush_backlog``
-     - Fails as expected on four part bursts, each 256 cycles after the last full burst before it and
-       128 to 155 cycles after the bus was free
+     - Passes, 99 bursts placed and timed. Before the arrival stamps it failed on four part bursts, each
+       256 cycles after the last full burst before it and 128 to 155 cycles after the bus was free
    * - ``irq_clear_meets_set``
      - Each clear takes effect 5 cycles after its write is issued. The set placed in that cycle
        (pulse 1 cycle after the write) leaves the bit set, and every earlier set is cleared after a
