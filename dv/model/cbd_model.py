@@ -1769,7 +1769,8 @@ class Model:
         if not singles:
             return [], []
         cycles = np.array([single.cycle for single in singles], dtype=np.int64)
-        low_before = watermark.at(cycles - PIPE, "low")
+        # The root checks a single only after its take, so W as published in that cycle is a floor
+        low_before = watermark.at(cycles, "low")
         high_before = watermark.at(cycles - PIPE, "high")
         # A revived link cannot push W past its own first single once the leaf holds it, so only
         # its silent offer can, until then.
@@ -1792,12 +1793,36 @@ class Model:
                 single.outcome = "late"
                 continue
             ceiling = high_before[number] if awake else high_after[number]
-            if single.time < int(ceiling):
+            ceiling = min(int(ceiling), self._silent_ceiling(run, single.cycle, watermark))
+            if single.time < ceiling:
                 self.errors.append(f"single on link {single.link} at cycle {single.cycle} may or "
                                    "may not be late")
             stream.append(single)
         stream.sort(key=lambda single: single.key)
         return late, stream
+
+    @staticmethod
+    def _silent_ceiling(run, cycle, watermark):
+        """Lowest time a single taken in this cycle needs so that W cannot have passed it.
+
+        W never passes the link's own offers. Its bound comes from words in order before the
+        single, and the silent bound (local time minus LATENESS minus 8 ticks) may still be
+        offered for SILENCE_SLACK cycles after the take. So whatever the other links offer, a
+        single at or above every silent bound up to then is not late.
+        """
+        last = cycle + SILENCE_SLACK
+        highest = watermark.start_units
+        for number, (when, value) in enumerate(run.lateness):
+            if when - WRITE_NOMINAL > last:
+                break
+            end = last
+            if number + 1 < len(run.lateness):
+                end = min(end, run.lateness[number + 1][0] - WRITE_NOMINAL + WRITE_EFFECT
+                          + SILENCE_SLACK)
+            if end < run.start:
+                continue
+            highest = max(highest, (run.local(end) - value - SILENCE_SLACK) * UNITS_PER_TICK)
+        return highest + 1
 
     def _frames(self, result):
         run, table, watermark = result.run, result.table, result.watermark

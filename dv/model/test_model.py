@@ -223,6 +223,24 @@ class Lagging(unittest.TestCase):
         self.assertEqual([single.link for single in model.results[0].late], [1])
 
 
+class Revival(unittest.TestCase):
+    def test_singles_held_across_a_disable(self):
+        # Link 2 is off from 8000 to 9600 and from 14000 to 15600. With LATENESS 1024, its first
+        # single after each enable is taken 1000 ticks behind local time (released) or 1100 ticks
+        # (late). The single 1050 ticks behind is left open by the specification.
+        words = [(cycle, link, heartbeat(cycle)) for cycle in range(1000, 29000, 50)
+                 for link in (0, 1, 2)
+                 if not (link == 2 and (7950 < cycle < 9650 or 13950 < cycle < 15650))]
+        words += [(9620, 2, 511 << 40 | (9620 - 1000) * 128),
+                  (15620, 2, 511 << 40 | (15620 - 1100) * 128),
+                  (15621, 2, 511 << 40 | (15621 - 1050) * 128)]
+        extra = ["reg 8000 W 48 251", "reg 9600 W 48 255", "reg 14000 W 48 251",
+                 "reg 15600 W 48 255"]
+        model = cbd_model.Model(run_stim(words, extra))
+        self.assertEqual([single.cycle for single in model.results[0].late], [15620])
+        self.assertEqual(model.errors, ["single on link 2 at cycle 15621 may or may not be late"])
+
+
 class Stop(unittest.TestCase):
     def test_singles_after_the_stop_time(self):
         # Stop at 20000: one single 60 ticks past the stop time, one past the close point
