@@ -253,6 +253,7 @@ class Stimulus:
         self.accept_first = False
         self.reset_outstanding = False
         self.run_total = False
+        self.boundary_stop = False
         self.timeout = None
         self.scenario = name
         for number, line in enumerate(text.splitlines(), 1):
@@ -343,6 +344,8 @@ class Stimulus:
             self.reset_outstanding = True
         elif key == "run_total":
             self.run_total = True
+        elif key == "boundary_stop":
+            self.boundary_stop = True
         elif key == "timeout":
             self.timeout = int(words[1], 0)
         else:
@@ -459,6 +462,7 @@ class Run:
     end: int = None
     ended_by_reset: bool = False
     stop_done: tuple = None
+    stop_tick: int = None
     lateness: list = field(default_factory=list)
     silent_timeout: list = field(default_factory=list)
     link_enable: list = field(default_factory=list)
@@ -471,7 +475,10 @@ class Run:
         return cycle + self.offset
 
     def stop_ticks(self):
-        """Local time of the stop, as the bracket the write can take effect in."""
+        """Local time of the stop, as the bracket the write can take effect in, or exactly once
+        the truncated frame has shown it."""
+        if self.stop_tick is not None:
+            return (self.stop_tick, self.stop_tick)
         return (self.local(self.stop), self.local(self.stop + WRITE_EFFECT))
 
     def applied_sets(self):
@@ -1562,9 +1569,11 @@ class Model:
     leaves truly open are listed in errors, so the scenario gets fixed instead of the check.
     """
 
-    def __init__(self, stim, refused=(), responses=None, capacity=None, full_at=None):
+    def __init__(self, stim, refused=(), responses=None, capacity=None, full_at=None,
+                 stop_ticks=()):
         self.stim = stim
         self.full_at = full_at
+        self.stop_ticks = list(stop_ticks)
         self.refused = set(refused)
         self.capacity = FIFO_DEPTH if capacity is None else capacity
         self.errors = []
@@ -1579,8 +1588,9 @@ class Model:
             control.process()
             results = []
             for run in control.runs:
-                key = (run.key, run.stop, run.end, run.ended_by_reset, tuple(run.link_enable),
-                       tuple(run.lateness), tuple(run.silent_timeout))
+                self._take_stop_tick(run)
+                key = (run.key, run.stop, run.stop_tick, run.end, run.ended_by_reset,
+                       tuple(run.link_enable), tuple(run.lateness), tuple(run.silent_timeout))
                 if key not in ingested:
                     ingested[key] = self._ingest(control, run)
                 results.append(replace(ingested[key], run=run))
@@ -1599,6 +1609,16 @@ class Model:
         self._frame_irqs()
 
     # Per run
+
+    def _take_stop_tick(self, run):
+        """The stop time a truncated frame showed, when exactly one lies in the stop bracket."""
+        if run.stop is None or run.ended_by_reset:
+            return
+        low, high = run.stop_ticks()
+        found = {low + ((tick - low) & TICK_MASK) for tick in self.stop_ticks}
+        found = [tick for tick in found if tick <= high]
+        if len(found) == 1:
+            run.stop_tick = found[0]
 
     def _segment_end(self, run):
         later = [start for start, _ in self.stim.resets if start >= run.start]

@@ -125,7 +125,7 @@ class Checker:
         if stim.episodes and full_at is None:
             capacity = self._fit_capacity(refused, responses)
         self.model = cbd_model.Model(stim, refused=refused, responses=responses, capacity=capacity,
-                                     full_at=full_at)
+                                     full_at=full_at, stop_ticks=self.truncated_ends())
         self.failures += [f"model: {error}" for error in self.model.errors]
         self.info += [f"model note: {note}" for note in dict.fromkeys(self.model.notes)]
 
@@ -305,7 +305,8 @@ class Checker:
                         dropped.add(single.cycle)
             return dropped
 
-        model = cbd_model.Model(self.stim, refused=refused, responses=responses, capacity=None)
+        model = cbd_model.Model(self.stim, refused=refused, responses=responses, capacity=None,
+                                stop_ticks=self.truncated_ends())
         observed = self._observed_frames()
         bursts = [(episode.link, held) for result in model.results
                   for number, episode in enumerate(self.stim.episodes)
@@ -345,7 +346,8 @@ class Checker:
 
     def _fit_capacity(self, refused, responses):
         """Fit the storage behind a blocked link FIFO from the first burst (see the test plan)."""
-        model = cbd_model.Model(self.stim, refused=refused, responses=responses, capacity=None)
+        model = cbd_model.Model(self.stim, refused=refused, responses=responses, capacity=None,
+                                stop_ticks=self.truncated_ends())
         observed = self._observed_frames()
         for result in model.results:
             for number, episode in enumerate(self.stim.episodes):
@@ -367,6 +369,26 @@ class Checker:
                                          f"{cbd_model.FIFO_DEPTH} to {cbd_model.FIFO_DEPTH + 32}")
                 return capacity
         return cbd_model.FIFO_DEPTH
+
+    def truncated_frames(self):
+        """(index, start tick, length) of every truncated frame found in the frame ring."""
+        frames = []
+        header = None
+        for value in self.observed.fr:
+            if value >> 124 == cbd_model.REC_HEADER:
+                header = value
+            elif value >> 124 == cbd_model.REC_TIMES and header is not None:
+                if bits_of(header, 84, 84):
+                    frames.append((bits_of(header, 83, 52), bits_of(header, 48, 0),
+                                   bits_of(value, 39, 0)))
+                header = None
+        return frames
+
+    def truncated_ends(self):
+        """Stop times shown by the truncated frames. An empty frame 0 gives none, because a stop
+        before FRAME_START also leaves it empty."""
+        return [start + length for index, start, length in self.truncated_frames()
+                if index or length]
 
     def _observed_frames(self):
         counts = {}
@@ -708,6 +730,17 @@ class Checker:
             else:
                 self.info.append(f"cover {name}: {total}")
 
+    def check_boundary_stop(self):
+        """With boundary_stop, some run must have stopped exactly on the start of a frame."""
+        if not self.stim.boundary_stop:
+            return
+        found = [(index, start) for index, start, length in self.truncated_frames()
+                 if index and not length]
+        if not found:
+            self.failures.append("no run stopped exactly on a frame boundary")
+        for index, start in found:
+            self.info.append(f"stop on the boundary of frame {index} at tick {start}")
+
     # Reset
 
     def check_reset(self):
@@ -840,6 +873,7 @@ class Checker:
         self.check_registers()
         self.check_records()
         self.check_covers()
+        self.check_boundary_stop()
         self.check_reset()
         self.check_run_totals()
         self.check_irq()
