@@ -124,7 +124,7 @@ cycle and ``S`` is ``FRAME_START`` of the current run, with ``u=`` adding time u
        unqualified fillers so that each arrival comes as many stream items after the previous one as
        that one formed pairs, plus ``lead``
    * - ``expect lossless|latency|run_total|accept_first|busy_exact|cover <counter>``,
-       ``expect frame_loss|bus_frame_loss``, ``expect reset_outstanding <cycle>``,
+       ``expect frame_loss|bus_frame_loss|boundary_stop``, ``expect reset_outstanding <cycle>``,
        ``expect timeout <s>``, ``episode``
      - Directives for the checker, passed on as ``#@`` comment lines
 
@@ -135,7 +135,8 @@ blocked-merge burst and ``expect`` gives a masked read value. ``frame_loss`` let
 for a full frame ring, and then each header's lost count and ``FRAME_RECORDS_LOST`` must match the
 records missing from the frames found. ``bus_frame_loss`` lets a bus error cut frames, and then each
 run whose last frame is complete must balance its pairs and missing frame records against the records
-found and counted lost. A register write may carry the write
+found and counted lost. ``boundary_stop`` requires some run to have stopped exactly on the start of a
+frame, which shows as a truncated frame of length 0 after a full one. A register write may carry the write
 strobe as a seventh field (``reg <cycle> W <addr> <data> <response> <wstrb>``). Only ``regs_strobe``
 uses it. Two kinds of stimulus line exist only for the testbench, and the sent stimulus drops them.
 
@@ -338,7 +339,16 @@ W is estimated twice, low and high, from the accepted words of every link, each 
 accepted time or, while silent or lagging, local time minus ``LATENESS``. A single is late when its time lies below
 the low estimate at its arrival, on time when it lies above the high one, and ambiguous otherwise. A
 single from a link that was awake and not lagging cannot be passed by W during its own trip, because its
-link holds W back. The same estimates give the window in which each frame closes and opens, the clearing of the armed
+link holds W back. The floor is the low estimate in the cycle the single was taken, since the root checks
+it only after that.
+
+A single from a link that revives, after silence, a disable or lagging, is also on time when it lies at
+or above local time minus ``LATENESS`` in its take cycle, whatever the other links offer. W never passes
+its own link's offers, which are its bound from words in order before it and the silent bound, and the
+silent bound can be offered for at most 8 cycles after the take. With ``LATENESS`` 1024, a single held
+by a disabled link and taken 1000 ticks behind local time is therefore released, one taken 1100 ticks
+behind is late by the low estimate, and one taken 1050 ticks behind is ambiguous (see the readings
+below). The same estimates give the window in which each frame closes and opens, the clearing of the armed
 bit and the watermark registers.
 
 Silent and DMA stall ticks are not bracketed. The model files the tick of cycle c under the local time of that cycle and
@@ -392,8 +402,10 @@ needs it fails.
 In three places the model takes the block's behaviour as given and checks everything that follows from it.
 A word is taken in the cycle the testbench saw its handshake, and since TREADY rises one cycle after the
 start takes effect, the first word taken in a run also bounds when frames 0 and 1 opened. The stop
-time is read from the length of the truncated frame and must lie within the bracket of the stop write, and
-the decay factor of that frame is checked for the length found. A blocked link keeps more singles than its
+time is read from the start and length of the truncated frame and must lie within the bracket of the
+stop write. The model then takes it as exact for the last frame, the singles and drops at or after it,
+the close point and the silent ticks, and the decay factor of that frame is checked for the length
+found. An empty frame 0 gives no stop time, because a stop before ``FRAME_START`` also leaves it empty. A blocked link keeps more singles than its
 64 FIFO entries, because the merge holds a few more words, and how many of them are singles depends on
 the heartbeats held with them. The specification does not give that number, so the checker decides each
 burst single by the FIFO occupancy the testbench saw when the single was written. The cycles from taking
@@ -520,6 +532,12 @@ Every scenario runs on the small build unless marked large.
    * - ``stop_rerun``
      - A stop under 8 Mcps on every link with singles stamped after the stop time and past the close point
        of the last frame, then a second run and its stop. Every single taken is counted in its run
+   * - ``link_reenable_gaps``
+     - Each link disabled for 500 to 4000 cycles under traffic, holding two singles and a heartbeat,
+       released after the short gaps and ``late`` after the long ones
+   * - ``stop_on_boundary``
+     - Thirteen runs with the stop write issued 0 to 12 cycles before the end of frame 0, singles one
+       tick before and on the boundary, and one run that stops exactly on it
    * - ``lagging_link``
      - A link whose clock stops and then runs 2500 ticks behind while it stays in order. It lags, W keeps
        moving for the other links, and its singles are counted ``late``
@@ -555,6 +573,14 @@ Every scenario runs on the small build unless marked large.
    * - ``stress_all_1ns``, ``_4ns``, ``_16ns`` (large)
      - Every single qualified and every pair accepted under all pairs. Outcomes are exact, so the merge
        and sorter lose nothing, and DMA losses are checked by conservation
+
+No register sets the stop time, and the specification fixes no delay from the ``ENABLE`` write to
+the first cycle with TREADY low, so software cannot place a stop exactly on a boundary. Frame
+lengths only move the boundaries, which are known exactly already. ``stop_on_boundary`` therefore
+steps the stop write through the whole write bracket, one run per cycle, so that one run stops on
+the boundary for any fixed delay of 0 to 12 cycles. On the current RTL this is the run whose write
+is issued 4 cycles before the boundary. The model takes each stop time from its truncated frame, as
+described above, and ``boundary_stop`` fails the test if no run hit the boundary.
 
 Cover points
 ------------
@@ -631,6 +657,10 @@ the code. Scenarios avoid the cases where the readings would differ, except wher
   ``NUM_LINKS``, are not compared.
 * The decision latency bound holds when the lateness of a link plus its heartbeat gap stays within
   ``LATENESS``, so the generator keeps lateness below ``LATENESS`` minus 128 ticks.
+* The specification does not bound how far the published W trails the silent bound, nor how soon the
+  root checks a single after its take. A single that a reviving link takes between ``LATENESS`` and
+  ``LATENESS`` plus 64 ticks behind local time may therefore be late or not, and the model reports it
+  as ambiguous. ``link_reenable_gaps`` keeps its held words out of that band.
 
 Not checked
 -----------
@@ -638,8 +668,7 @@ Not checked
 The order of list-mode records, which the specification leaves free, ``WR_PTR`` and ``RD_PTR`` values during a run
 (they are compared only before the first run and after a change of ring layout, or where the scenario
 gives them), the ``DMA idle`` bit while records may be on their way, the ``frame closing`` status bit,
-the falling edges of the interrupt output, and frames still open when the simulation ends. A stop
-exactly on a boundary has no scenario, because the stop time is only known to within the write bracket.
+the falling edges of the interrupt output, and frames still open when the simulation ends.
 The testbench host notices a new ring layout only by a changed base or size, so a scenario that turns a
 ring off and on again moves it, and it changes a layout only between two host visits.
 
