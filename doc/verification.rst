@@ -660,7 +660,8 @@ the code. Scenarios avoid the cases where the readings would differ, except wher
 * The specification does not bound how far the published W trails the silent bound, nor how soon the
   root checks a single after its take. A single that a reviving link takes between ``LATENESS`` and
   ``LATENESS`` plus 64 ticks behind local time may therefore be late or not, and the model reports it
-  as ambiguous. ``link_reenable_gaps`` keeps its held words out of that band.
+  as ambiguous. The band is wider when another link trails local time by more than the silent bound.
+  ``link_reenable_gaps`` keeps its held words out of it.
 
 Not checked
 -----------
