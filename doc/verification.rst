@@ -82,6 +82,58 @@ simulation check held a frame k+1 single whose window was open across the close 
 close marker. The proof holds only the closing bank's singles to the marker, and the simulation check
 now does the same. All three pass.
 
+The large-build scenarios (``stress_all_*`` and ``throughput_ref_*``) were swept in the same way, three
+simulations at a time on one build of the large testbench. Seeds divisible by 3 ran without knobs and
+the others with them, so a seed drew the same knobs in every scenario. Seeds 1 to 73 ran, 597 runs in
+all, and the table counts completed runs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 10 10 10 36
+
+   * - Scenarios
+     - Knobs
+     - Runs
+     - Passed
+     - Failed
+   * - ``throughput_ref_*`` (7)
+     - no
+     - 133
+     - 133
+     - none
+   * - ``throughput_ref_*`` (7)
+     - yes
+     - 280
+     - 270
+     - 10 (frame records lost in 4, and list-mode records as well in 6)
+   * - ``stress_all_*`` (3)
+     - no
+     - 60
+     - 59
+     - 1 (``stress_all_4ns`` at seed 3)
+   * - ``stress_all_*`` (3)
+     - yes
+     - 124
+     - 33
+     - 91 (the cover point alone in 66, frame records lost in 25)
+
+Most knob failures come from checks that hold only at the scenario's own settings. Under a lower
+rate, a narrower window or another policy, ``stress_all_4ns`` and ``_16ns`` record no buffer loss and
+miss their ``lost_buffer`` cover point. Memory stalls of 37 to 50% of cycles let the frame record
+buffer overflow, which the scenarios do not allow, and ``FRAMES_WRITTEN`` then reads low. Windows of
+761 to 1011 ticks under ``all`` also lose list-mode records in the ``throughput_ref_*`` scenarios,
+whose ``lossless`` does not allow it. We checked every such run again with ``frame_loss`` added, and
+``lossless`` removed where list-mode records were lost, and each passed except for the ``FRAMES_WRITTEN`` read and the cover point, so
+found plus lost records balance the pairs formed in all of them.
+
+The one other failure is kept as ``stress_all_4ns_seed3`` and is known-failing. It is
+``stress_all_4ns`` at ``CBD_SEED=3`` without knobs, at the rated 256 Mcps with every single qualified
+and every pair accepted. The sorter stalls in about a quarter of the cycles, and the decisions behind a
+stall wait up to 1,997 cycles. A burst on link 16 in that backlog fills its FIFO for 87 cycles (the
+testbench and the frame counter agree), and one single is dropped as ``overflow``, with the counts of
+its pairs one short. The specification rates the large build at 256 Mcps but does not say under which
+settings no single may be lost, so we report it as a missed rate rather than a wrong count.
+
 Scenarios
 ---------
 
