@@ -625,6 +625,8 @@ Every scenario runs on the small build unless marked large.
    * - ``stress_all_1ns``, ``_4ns``, ``_16ns`` (large)
      - Every single qualified and every pair accepted under all pairs. Outcomes are exact, so the merge
        and sorter lose nothing, and DMA losses are checked by conservation
+   * - ``stress_all_4ns_seed3`` (large, known-failing)
+     - ``stress_all_4ns`` at sweep seed 3, where a link FIFO overflows behind a sorter backlog
 
 No register sets the stop time, and the specification fixes no delay from the ``ENABLE`` write to
 the first cycle with TREADY low, so software cannot place a stop exactly on a boundary. Frame
