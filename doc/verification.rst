@@ -82,6 +82,58 @@ simulation check held a frame k+1 single whose window was open across the close 
 close marker. The proof holds only the closing bank's singles to the marker, and the simulation check
 now does the same. All three pass.
 
+The large-build scenarios (``stress_all_*`` and ``throughput_ref_*``) were swept in the same way, three
+simulations at a time on one build of the large testbench. Seeds divisible by 3 ran without knobs and
+the others with them, so a seed drew the same knobs in every scenario. Seeds 1 to 73 ran, 597 runs in
+all, and the table counts completed runs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 10 10 10 36
+
+   * - Scenarios
+     - Knobs
+     - Runs
+     - Passed
+     - Failed
+   * - ``throughput_ref_*`` (7)
+     - no
+     - 133
+     - 133
+     - none
+   * - ``throughput_ref_*`` (7)
+     - yes
+     - 280
+     - 270
+     - 10 (frame records lost in 4, and list-mode records as well in 6)
+   * - ``stress_all_*`` (3)
+     - no
+     - 60
+     - 59
+     - 1 (``stress_all_4ns`` at seed 3)
+   * - ``stress_all_*`` (3)
+     - yes
+     - 124
+     - 33
+     - 91 (the cover point alone in 66, frame records lost in 25)
+
+Most knob failures come from checks that hold only at the scenario's own settings. Under a lower
+rate, a narrower window or another policy, ``stress_all_4ns`` and ``_16ns`` record no buffer loss and
+miss their ``lost_buffer`` cover point. Memory stalls of 37 to 50% of cycles let the frame record
+buffer overflow, which the scenarios do not allow, and ``FRAMES_WRITTEN`` then reads low. Windows of
+761 to 1011 ticks under ``all`` also lose list-mode records in the ``throughput_ref_*`` scenarios,
+whose ``lossless`` does not allow it. We checked every such run again with ``frame_loss`` added, and
+``lossless`` removed where list-mode records were lost, and each passed except for the ``FRAMES_WRITTEN`` read and the cover point, so
+found plus lost records balance the pairs formed in all of them.
+
+The one other failure is kept as ``stress_all_4ns_seed3`` and is known-failing. It is
+``stress_all_4ns`` at ``CBD_SEED=3`` without knobs, at the rated 256 Mcps with every single qualified
+and every pair accepted. The sorter stalls in about a quarter of the cycles, and the decisions behind a
+stall wait up to 1,997 cycles. A burst on link 16 in that backlog fills its FIFO for 87 cycles (the
+testbench and the frame counter agree), and one single is dropped as ``overflow``, with the counts of
+its pairs one short. The specification rates the large build at 256 Mcps but does not say under which
+settings no single may be lost, so we report it as a missed rate rather than a wrong count.
+
 Scenarios
 ---------
 
@@ -436,7 +488,16 @@ offering the silent bound, the high estimate takes the larger of that and the li
 healthy link revives with words well above the silent bound. A single is late when its time lies below
 the low estimate at its arrival, on time when it lies above the high one, and ambiguous otherwise. A
 single from a link that was awake and not lagging cannot be passed by W during its own trip, because its
-link holds W back. The same estimates give the window in which each frame closes and opens, the clearing of the armed
+link holds W back. The floor is the low estimate in the cycle the single was taken, since the root checks
+it only after that.
+
+A single from a link that revives, after silence, a disable or lagging, is also on time when it lies at
+or above local time minus ``LATENESS`` in its take cycle, whatever the other links offer. W never passes
+its own link's offers, which are its bound from words in order before it and the silent bound, and the
+silent bound can be offered for at most 8 cycles after the take. With ``LATENESS`` 1024, a single held
+by a disabled link and taken 1000 ticks behind local time is therefore released, one taken 1100 ticks
+behind is late by the low estimate, and one taken 1050 ticks behind is ambiguous (see the readings
+below). The same estimates give the window in which each frame closes and opens, the clearing of the armed
 bit and the watermark registers.
 
 Silent and DMA stall ticks are not bracketed. The model files the tick of cycle c under the local time of that cycle and
@@ -633,6 +694,9 @@ Every scenario runs on the small build unless marked large.
    * - ``stop_rerun``
      - A stop under 8 Mcps on every link with singles stamped after the stop time and past the close point
        of the last frame, then a second run and its stop. Every single taken is counted in its run
+   * - ``link_reenable_gaps``
+     - Each link disabled for 500 to 4000 cycles under traffic, holding two singles and a heartbeat,
+       released after the short gaps and ``late`` after the long ones
    * - ``lagging_link``
      - A link whose clock stops and then runs 2500 ticks behind while it stays in order. It lags, W keeps
        moving for the other links, and its singles are counted ``late``
@@ -675,6 +739,8 @@ Every scenario runs on the small build unless marked large.
    * - ``stress_all_1ns``, ``_4ns``, ``_16ns`` (large)
      - Every single qualified and every pair accepted under all pairs. Outcomes are exact, so the merge
        and sorter lose nothing, and DMA losses are checked by conservation
+   * - ``stress_all_4ns_seed3`` (large, known-failing)
+     - ``stress_all_4ns`` at sweep seed 3, where a link FIFO overflows behind a sorter backlog
 
 Cover points
 ------------
@@ -751,6 +817,11 @@ the code. Scenarios avoid the cases where the readings would differ, except wher
   ``NUM_LINKS``, are not compared.
 * The decision latency bound holds when the lateness of a link plus its heartbeat gap stays within
   ``LATENESS``, so the generator keeps lateness below ``LATENESS`` minus 128 ticks.
+* The specification does not bound how far the published W trails the silent bound, nor how soon the
+  root checks a single after its take. A single that a reviving link takes between ``LATENESS`` and
+  ``LATENESS`` plus 64 ticks behind local time may therefore be late or not, and the model reports it
+  as ambiguous. The band is wider when another link trails local time by more than the silent bound.
+  ``link_reenable_gaps`` keeps its held words out of it.
 
 Not checked
 -----------

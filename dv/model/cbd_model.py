@@ -1787,7 +1787,8 @@ class Model:
         if not singles:
             return [], []
         cycles = np.array([single.cycle for single in singles], dtype=np.int64)
-        low_before = watermark.at(cycles - PIPE, "low")
+        # The root checks a single only after its take, so W as published in that cycle is a floor
+        low_before = watermark.at(cycles, "low")
         high_before = watermark.at(cycles - PIPE, "high")
         # A revived link cannot push W past its own first single once the leaf holds it, so only
         # its silent offer can, until then.
@@ -1810,7 +1811,8 @@ class Model:
                 single.outcome = "late"
                 continue
             ceiling = high_before[number] if awake else high_after[number]
-            if single.time < int(ceiling):
+            ceiling = min(int(ceiling), self._silent_ceiling(run, single.cycle, watermark))
+            if single.time < ceiling:
                 self.errors.append(f"single on link {single.link} at cycle {single.cycle} may or "
                                    "may not be late")
             stream.append(single)
