@@ -1819,6 +1819,29 @@ class Model:
         stream.sort(key=lambda single: single.key)
         return late, stream
 
+    @staticmethod
+    def _silent_ceiling(run, cycle, watermark):
+        """Lowest time a single taken in this cycle needs so that W cannot have passed it.
+
+        W never passes the link's own offers. Its bound comes from words in order before the
+        single, and the silent bound (local time minus LATENESS minus 8 ticks) may still be
+        offered for SILENCE_SLACK cycles after the take. So whatever the other links offer, a
+        single at or above every silent bound up to then is not late.
+        """
+        last = cycle + SILENCE_SLACK
+        highest = watermark.start_units
+        for number, (when, value) in enumerate(run.lateness):
+            if when - WRITE_NOMINAL > last:
+                break
+            end = last
+            if number + 1 < len(run.lateness):
+                end = min(end, run.lateness[number + 1][0] - WRITE_NOMINAL + WRITE_EFFECT
+                          + SILENCE_SLACK)
+            if end < run.start:
+                continue
+            highest = max(highest, (run.local(end) - value - SILENCE_SLACK) * UNITS_PER_TICK)
+        return highest + 1
+
     def _stop_seen(self, run, taken):
         """The first cycle with TREADY low after a stop write, where a link took a word in the
         cycle before and had its next word refused from that cycle."""

@@ -127,26 +127,30 @@ Each line is a missed target, a failing check, a weakness or a feature not yet b
 1. Each link holds up to 4 drops stamped ahead of local time until local time passes them, so a stop counts
    the ones at or after the stop time as `range` in the last frame (`stop_ahead_drops`, `ingress`). A drop
    that finds the 4 held is counted at once and keeps its own outcome even if the stop then falls before
-   its stamp. Such drops, and dead ticks filed in the frame after the last frame, are refiled one drop per
-   cycle at a stop, so many of them lengthen the stop. A held drop leaves only in a cycle in which its link
-   does not pass a single or heartbeat into its order check, so a link that takes a word in every cycle
-   delays it without bound (it then counts `range` in the nearest open frame).
-2. The reset values of `LATENESS` (1024) and `SILENT_TIMEOUT` (4096) do not meet the FIFO budget at
-   8 Mcps with one lagging or silent link. The interface specification works the budget out and asks
-   software for `SILENT_TIMEOUT` 256. A reset value of 256 made `apply_energy` fail its interrupt check
-   in the reference model, so the reset value is unchanged. Heartbeats also take FIFO entries.
+   its stamp. Removing that needs a stall of up to 2^24 ticks or a larger store. Such drops, and dead
+   ticks filed in the frame after the last frame, are refiled one drop per cycle at a stop, so many of
+   them lengthen the stop. A link that takes a single or heartbeat in every cycle gives up one port cycle
+   (TREADY low) for each held drop that falls due (`busy_held_drops`), although the architecture promised
+   that a detector is never stalled. Only a link far beyond its rated rate sees this.
+2. At the rated 256 Mcps with every single qualified and every pair accepted, `stress_all_4ns_seed3`
+   (a sweep seed, known-failing) has a burst on link 16 meet a sorter backlog of about 2,000 cycles. Its
+   FIFO is full for 87 cycles and one single is lost as `overflow`, where the architecture asks the merge
+   and sorter to lose no single in the stress scan. The cause is the sorter rate of item 3.
 3. The sorter sustains about 0.75 items per cycle when every item is a qualified single with uniform gaps
    (about 0.67 with Poisson gaps), because the window stage moves one delayed window per cycle. The
-   reference scan (0.57 per cycle) is met, but the sorter refuses the merge often. The new one-cycle wait
-   of a window move into a full buffer costs a little more, which was not measured.
-4. Delayed windows that fall due within one W step are judged by W, not by their times: a delayed window
-   that opens at a full buffer is skipped although some windows in it ended before it opens, when W moved
-   past both in one step. `window_full_edge` and `window_full_small` fail on `delay_skip` alone and are
-   known. Following the times needs a registered per-entry compare in the window stage.
+   reference scan (0.57 per cycle) is met, but the sorter refuses the merge often. A delayed move waits one
+   cycle when its oldest entry may still be open or no entry is free. The `sorter` throughput cases are
+   unchanged by it (6,002 items in 7,964 and 7,975 cycles), and its cost in bursts that fill the delayed
+   buffer was not measured.
+4. After an apply that shortens `WINDOW`, a delayed window can end before one opened ahead of it. A move
+   into the delayed buffer looks only at its oldest entry, so a window can be skipped although another
+   entry has ended, where the specification counts only open windows. No test covers this.
 5. The release bound holds only with no link silent, every link that is not lagging within `LATENESS`,
    and the sorter ready. Outside the `latency` scenarios the testbench therefore asserts it on few singles
-   (none in `overflow`, under 0.1% in `stress_all_*`). In `poisson_basic_*` and `throughput_ref_*` it
-   asserts 99.8% to 100%, stalled singles included. Ingress drops and late singles are counted but not
+   (none in `overflow` or `stress_all_*`, whose detectors vary their lag by up to 896 ticks and so go
+   silent between words at the `SILENT_TIMEOUT` reset value of 256). In `poisson_basic_*` and
+   `throughput_ref_*`, which set `SILENT_TIMEOUT` to 1024, it asserts 99.8% to 100%, stalled singles
+   included. Ingress drops and late singles are counted but not
    timed. `stress_all_16ns` reaches 2,013 cycles with the sorter stalled.
 6. Under `all`, a window close is still held while an arrival naming its entry is being admitted, or while
    the previous single of the same entry still has pairs in the partner store. How often this delays
@@ -154,12 +158,22 @@ Each line is a missed target, a failing check, a weakness or a feature not yet b
    and saw at most 61 (67 with a full queue in the sorter unit harness).
 7. The record queue (64 entries in four banks of 16) and the partner store are flops, so
    `cbd_sorter_records` at the large size has about 19,100 flops against 6,700 before the partner store.
-   The held drops add about 270 flops per link, 48 of them copies of local time that every link keeps.
+   The held drops add about 274 flops per link, 48 of them copies of local time that every link keeps.
+   The DMA keeps a 16-bit arrival stamp per buffered record in flops (2,560 bits), which took the dma unit
+   from 33,917 to 49,398 cells (`make synth SYNTH_RUNS=dma:cbd_dma:large`, +847.2 ps). A shorter FIFO
+   of one stamp per future burst would do. A record that waits 65,536 cycles or more behind full bursts
+   is timed modulo 2^16 and can be flushed up to `FLUSH_TIMEOUT` cycles late.
 8. The decay factor assumes the frame start within 2^48 ticks (7.2 days) of `T_REF`, so 0 to 32
    half-lives holds only for half-lives up to 5.4 h.
-9. Every proof is bounded (depths in the formal proofs document) and none reaches a drained state. The
-    merge proofs run on a 16-bit time base (`CBD_NARROW_TIME` in `rtl/cbd_pkg.sv`), so at 56 bits the
-    merge is only simulated, and the far-single assertion `a_far_single_after_stop` is off in them.
+9. Two properties are proved for traces of any length, by induction: no single is lost or duplicated in
+    the ingress (`ingress_mark`) or in the merge (`mark`). Neither proof shows that a single leaves at
+    all. Every other proof is bounded (depths in the formal proofs document), and no check reaches a
+    drained state (`ingress_drain_reach` only covers one). The sorter `pairs` induction gave no answer in
+    10 minutes and the merge `order` induction step fails without more window lemmas. The merge proofs
+    run on a 16-bit time base (`CBD_NARROW_TIME` in `rtl/cbd_pkg.sv`), so at 56 bits the merge is only
+    simulated, and the far-single assertion `a_far_single_after_stop` is off in them. The older
+    `ifndef SYNTHESIS` assertions of the modules are checked by simulation only, because the proof front
+    end defines `SYNTHESIS`.
 10. Mutants: M018 (the apply marker one decision late) survives. No rule of the specification bounds it,
     and `dv/mutants/prove.py` shows it is not equivalent at the merge root, so it is listed as known in
     `dv/mutants/waivers.tsv` and does not fail `make mutants`. M031 (era step sign in `cbd_sorter_qual`)
@@ -171,14 +185,21 @@ Each line is a missed target, a failing check, a weakness or a feature not yet b
     stages and the root's queues and output FIFO, so its release bound (6) and hold bound (7) hold for that
     pipeline only. Its lagging leaf waits for an empty FIFO before it offers the silent bound, while the
     RTL offers it once the leaf is empty (stated in the specification, driven by the merge unit test).
-12. The testbench reads ring layout and pointers non-atomically and sees a new layout only by a changed
-    base or size. It logs no bursts, so `FLUSH_TIMEOUT` timing and the turns between rings are unchecked,
-    and it logs `o_irq` as rises only. It has one register master, so requests meeting in one cycle are not
-    tested. A stop exactly on a frame boundary cannot be placed deterministically. With bus errors, the
-    loss balance of a frame whose global counters were cut is an inequality. The model cannot decide late
-    singles of a link re-enabled 500 to 4,000 cycles after it was disabled, so scenarios avoid that range.
-13. The random sweep ran the small-build scenarios only; `stress_all_*` and `throughput_ref_*` were not
-    swept.
+12. The DMA burst checks see when a record starts to wait only at the ports of the DMA unit, and rest on
+    the reading of the issue rule given in the verification document. Bursts whose records match
+    ambiguously, or whose wait spans a `FLUSH_TIMEOUT` write or a bus error, are not timed. `o_irq` is
+    checked as a level only where the model decides the status bits. A read and a write accepted in one
+    cycle are not tested, because the testbench has one register master. With bus errors, the loss
+    balance of a frame whose global counters were cut is an inequality. The specification does not bound
+    how far the published W trails a silent link's bound, so a single that a reviving link takes between
+    `LATENESS` and `LATENESS` + 64 ticks behind local time may be late or not, and `link_reenable_gaps`
+    keeps its held words out of that band. No register places a stop, so `stop_on_boundary` steps the
+    stop write across a frame boundary in 21 runs, and the model takes the stop time from the first cycle
+    with TREADY low seen at the link ports.
+13. The random sweep of the large-build scenarios (597 runs of `stress_all_*` and `throughput_ref_*`)
+    found one failure with the scenarios' own settings (item 2). Under knobs they can fail checks that
+    hold only at their own settings (a cover point, frame records lost at 37% to 50% memory stalls,
+    `lossless` at windows over 760 ticks).
 14. The fakeram and fakeregfile macros have one library (0.7 V, 25 C), so macro timing is not checked at
     either corner's own conditions.
 15. The gate-level runs used the small-build netlist of the RTL before the held ingress drops and the
