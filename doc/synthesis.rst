@@ -29,9 +29,8 @@ machine stops on its own instead of starving the others.
    make synth SYNTH_RUNS=sorter:cbd_sorter:large
    make synth SYNTH_RUNS=top_large:cbd_top:large SYNTH_JOBS=1 SYNTH_MEMORY_GB=14
 
-The last line is the whole large build, which we start alone and in the background. It took
-102 minutes with a peak of 4.1 GB in Yosys. The small build takes about half an hour and stays below
-2 GB.
+The last line is the whole large build, which we start alone and in the background. Run times and
+memory of both builds are given under Results.
 
 Each run starts from an empty folder ``build/synth/<name>/``. Its reports are in
 ``reports/asap7/<name>/base/`` below that folder.
@@ -144,7 +143,7 @@ Results
 -------
 
 Every figure below was measured by ``make synth`` at the slow corner (SS, 0.63 V, 100 C) before
-placement. Slack is given overall and for paths between registers and macros only. The paragraph
+placement. Slack is given overall and for paths between registers and macros only. The list
 after the tables says which RTL each row was measured on.
 
 .. list-table::
@@ -226,11 +225,11 @@ after the tables says which RTL each row was measured on.
    * - top_small
      - ``cbd_top``
      - small
-     - 525,857
+     - 539,930
      - 12
-     - 73,382
-     - 447
-     - 447
+     - 75,216
+     - 506
+     - 506
    * - top_large
      - ``cbd_top``
      - large
@@ -274,7 +273,7 @@ The worst paths run between these points. Flop names are given without the suffi
      - ``i_dma_idle`` to ``u_regs.o_shadow_set[174]``
      - ``u_regs.wr_offset_r[5]`` to ``u_regs.o_shadow_accept[704]``
    * - top_small
-     - ``u_sorter.w_latched_r`` to ``u_sorter.u_records.r1_clock_r[0]``
+     - ``u_sorter.w_item_r[168]`` to ``u_sorter.u_records.r1_clock_r[0]``
      - the same
    * - top_large
      - ``u_sorter.w_item_r[168]`` to ``u_sorter.u_records.r1_clock_r[0]``
@@ -282,28 +281,36 @@ The worst paths run between these points. Flop names are given without the suffi
 
 Which RTL each row was measured on:
 
-- merge, sorter, acct, top_small and top_large: the RTL with the partner store of the sorter, the shared
-  stop bank of the accountant and the 2^30-unit merge limit. The RTL changes made after these runs are
-  listed under Changes since the runs below.
+- top_small: the RTL of commit 5938585, which has the held ingress drops and the sorter's window
+  fixes.
+- top_large: an earlier revision, before the held ingress drops and the sorter's window fixes. This
+  run was not repeated.
+- merge, sorter and acct: the RTL with the partner store of the sorter, the shared stop bank of the
+  accountant and the 2^30-unit merge limit, before the held ingress drops and the window fixes. The
+  merge has gained assertions only since then.
 - ingress: the same RTL, 9,222 cells and +817 ps. Its area and register figures come from an earlier
   run before the stop refile.
 - frame_stats, decay, dma and ctrl: an earlier revision. Their RTL has not changed since.
 
 The unit runs took 20 to 30 minutes each, two at a time on a machine shared with two layouts. The
-small build took 57 minutes and the large build 96 minutes, most of it in Yosys, with peaks of 1.8
-and 4.3 GB.
+small build took 57 minutes, 45 of them in Yosys, with a peak of 1.8 GB. The large build took 96
+minutes with a peak of 4.3 GB.
 
-Both builds meet timing. The worst path of each is in the sorter, from the latched watermark or the
-item register into the clock field of the record queue (``u_records.r1_clock_r``), as in the sorter
-run alone (+414 ps). The statistics path that failed an earlier small build by 8.2 ps (through
-``u_sorter.u_stats.shares_r``, with 58 kept boundaries) now takes the final join alone and no longer
-shows among the worst paths. No path between units comes close to the worst one. The SDC has no
-exception beyond the reset one described above, and the clock was not relaxed.
+Both builds meet timing. In the small build the worst path has +505.9 ps. It starts at the item
+register of the sorter (``u_sorter.w_item_r[168]``) and ends in the clock field of the record queue
+(``u_sorter.u_records.r1_clock_r[0]``) through 52 cells, and the other 19 of the 20 worst paths
+start at the same flop and end in the same stage (``r1_hit_r``, ``r1_delayed_r``,
+``r1_multiple_r``), within 1 ps of it. The large build, on the older RTL, had its worst path from
+the same flop with +392 ps. The statistics path that failed an earlier small build by 8.2 ps
+(through ``u_sorter.u_stats.shares_r``, with 58 kept boundaries) takes the final join alone and does
+not show among the worst paths. The SDC has no exception beyond the reset one described above, and
+the clock was not relaxed.
 
-Changes since the runs
-~~~~~~~~~~~~~~~~~~~~~~
+Unit runs of the changed RTL
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Two units changed after the runs above, and each was synthesized alone again. The whole builds were not.
+The ingress and the sorter were synthesized alone again with the large build's parameters after
+these changes:
 
 .. list-table::
    :header-rows: 1
@@ -326,9 +333,7 @@ Two units changed after the runs above, and each was synthesized alone again. Th
      - ``u_records.r1_delayed_r[37]``
 
 The sorter's worst path still starts at ``w_item_r[168]`` and lost 74 ps to the new latch select in
-front of the windows. In the whole builds the same path had 392 ps (large) and 447 ps (small) before
-the change, so both builds should keep some 300 ps, but that has not been run. The merge gained an
-assertion only.
+front of the windows.
 
 Reading the figures
 -------------------
@@ -661,10 +666,10 @@ tests, which is how we know the scenario itself is right.
 Results
 ~~~~~~~
 
-The netlist is a ``make synth`` run of ``top_small`` with the unit tops kept as in
-``syn/config.mk``, on the RTL before the held ingress drops and the sorter's window fixes (see
-Changes since the runs). It has 525,845 standard cells and 12 macros. Both runs used the testbench
-and reference model of that RTL.
+The netlist is the ``make synth`` run of ``top_small`` given under Results, on the RTL of commit
+5938585 with the held ingress drops and the sorter's window fixes. It has 539,918 standard cells and
+12 macros. Both checks were run by ``make gate`` on that netlist with the testbench and reference
+model of the same commit, and the singles scenario was also run on the RTL with ``--rtl``.
 
 .. list-table::
    :header-rows: 1
@@ -675,24 +680,29 @@ and reference model of that RTL.
    * - ``regs_strobe`` from X in Icarus
      - Passes. Every output of the table above known in every cycle from the first edge out of
        reset, 11 register accesses with every response and 10 read values compared with the
-       model, 3,012 cycles. Icarus build 204 s at a peak of 5.2 GB, simulation 1,232 s
-       (2.4 cycles per second) at 1.9 GB
+       model, 3,012 cycles. Icarus build 183 s at a peak of 5.3 GB, simulation 1,871 s
+       (1.6 cycles per second) at 1.9 GB
    * - Cell check
-     - Passes. The Liberty functions of the 59 combinational cell types in the netlist equal their
+     - Passes. The Liberty functions of the 61 combinational cell types in the netlist equal their
        Verilog models. The only flop type is ``DFFHQx4``
    * - Flattening
-     - Passes. 1,264,820 gates, of which 80,593 are flops, in 322 s. The largest process
-       (sorter, 300,790 gates) peaked at 1.5 GB
+     - Passes. 1,297,242 gates, of which 82,723 are flops, in 643 s. The largest process
+       (sorter, 305,253 gates) peaked at 1.5 GB
    * - ``gate_singles`` on the netlist in Verilator
      - Passes. 24,040 cycles, 918 words taken, 386 singles, 21 list-mode records and the 160
        records of the one frame, 3 register reads, all compared with the model. The frame has 0
-       FIFO-full and 5 sorter stall ticks, both equal to the testbench count. Verilator build 982 s
-       at a peak of 6.5 GB with 2 jobs, simulation 119 s (202 cycles per second)
+       FIFO-full and 5 sorter stall ticks, and its 8 FIFO-full counters and its sorter stall
+       counter equal the testbench count over the frame. Verilator build 1,739 s at a peak of
+       6.6 GB with 2 jobs, simulation 186 s (129 cycles per second)
    * - ``gate_singles`` on the RTL (``--rtl``)
-     - Passes, with the same counts. RTL build 241 s, simulation 1.6 s
+     - Passes, with the same counts. RTL build 486 s, simulation 4.6 s
 
-The singles run needs at least 6.5 GB in Verilator, so the runner waits for a slot with 8 GB free
-(``make gate GATE_ARGS="--only singles --jobs 2"``) and fails without one.
+The run times were taken on a machine shared with a layout, another synthesis and the test suite.
+The singles run can be started alone once 8 GB are available:
+
+.. code-block:: sh
+
+   make gate GATE_ARGS="--only singles --jobs 2"
 
 Verilator build time
 ~~~~~~~~~~~~~~~~~~~~
@@ -750,10 +760,6 @@ Not run
 
 - ``make pnr`` as a whole. Layouts of the other units were still waiting for their turn on the
   machine, and ``HOLD_SLACK_MARGIN`` has been through the global routing of decay only.
-- The large build as a whole to a netlist. It is covered unit by unit only, so paths between units
-  of the large build are timed only in the small build.
 - Layout of merge, acct, frame_stats and sorter at the large size, and of either build whole.
-- Gate-level traffic of any kind, because the Verilator build of the flat netlist did not fit in
-  the memory left on the shared machine (see Gate-level simulation, Results).
 - Gate-level simulation of a reset in the middle of a run, of DMA back-pressure or errors, of more
   than one frame, and of the large build.
