@@ -344,6 +344,22 @@ mostly driven by registers of the neighbouring unit, so such a path gains most o
 register-to-register slack is the figure that layout has to keep. The fakeram and fakeregfile
 libraries have one corner only, so macro timing is the same at both corners.
 
+Paths between units are timed only in the whole builds. ``syn/unit_paths.tcl`` writes the worst
+path into each unit top from the flops and macros of the other units to ``synth_unit_paths.rpt``.
+It is run through the flow's ``run`` target on a finished ``make synth`` run:
+
+.. code-block:: sh
+
+   make -C $FLOW_HOME DESIGN_CONFIG=$PWD/syn/config.mk WORK_HOME=$PWD/build/synth/top_small \
+     DESIGN_NAME=cbd_top DESIGN_NICKNAME=top_small CBD_BUILD=small \
+     run RUN_SCRIPT=$PWD/syn/unit_paths.tcl RUN_LOG_NAME_STEM=unit_paths
+
+On the small build of the results above, the worst of these paths has +782.5 ps. It runs from the
+statistics output of the sorter (``u_sorter.u_stats.o_stats[31]``) into the accumulator bank of
+frame statistics (``u_stats.u_bank.g_field[0].g_bank[0].acc_r[77]``). The paths into every other
+unit have more than +1.1 ns, and most of them start at the run and start controls of
+``u_ctrl.u_modes``. The large build has not been through this script.
+
 Layout
 ------
 
