@@ -3,7 +3,7 @@ Synthesis and timing
 
 We synthesize the block with the stock OpenROAD flow scripts on ASAP7 and time the netlist at the
 slow corner before placement. Both builds go through whole, with their unit tops kept apart as
-described below. The large build comes to about 1.08 million cells and the small one to about half a
+described below. The large build comes to about 1.19 million cells and the small one to about half a
 million. Every unit is also synthesized alone with the large build's parameters. Every run uses
 the same config (``syn/config.mk``) and constraints (``syn/constraint.sdc``). The same config drives
 the layouts of ``make pnr`` and the netlist of the small build is simulated by ``make gate``, both
