@@ -3,7 +3,7 @@ Synthesis and timing
 
 We synthesize the block with the stock OpenROAD flow scripts on ASAP7 and time the netlist at the
 slow corner before placement. Both builds go through whole, with their unit tops kept apart as
-described below. The large build comes to about 1.19 million cells and the small one to about half a
+described below. The large build comes to about 1.24 million cells and the small one to about half a
 million. Every unit is also synthesized alone with the large build's parameters. Every run uses
 the same config (``syn/config.mk``) and constraints (``syn/constraint.sdc``). The same config drives
 the layouts of ``make pnr`` and the netlist of the small build is simulated by ``make gate``, both
@@ -233,11 +233,11 @@ after the tables says which RTL each row was measured on.
    * - top_large
      - ``cbd_top``
      - large
-     - 1,189,399
+     - 1,237,870
      - 72
-     - 165,318
-     - 392
-     - 392
+     - 172,091
+     - 423
+     - 423
 
 The worst paths run between these points. Flop names are given without the suffix Yosys adds.
 
@@ -276,15 +276,13 @@ The worst paths run between these points. Flop names are given without the suffi
      - ``u_sorter.w_item_r[168]`` to ``u_sorter.u_records.r1_clock_r[0]``
      - the same
    * - top_large
-     - ``u_sorter.w_item_r[168]`` to ``u_sorter.u_records.r1_clock_r[0]``
+     - ``u_sorter.w_item_r[168]`` to ``u_sorter.u_delayed.due_r[30]``
      - the same
 
 Which RTL each row was measured on:
 
-- top_small: the RTL of commit 5938585, which has the held ingress drops and the sorter's window
-  fixes.
-- top_large: an earlier revision, before the held ingress drops and the sorter's window fixes. This
-  run was not repeated.
+- top_small and top_large: the RTL of commit 5938585, which has the held ingress drops and the
+  sorter's window fixes.
 - merge, sorter and acct: the RTL with the partner store of the sorter, the shared stop bank of the
   accountant and the 2^30-unit merge limit, before the held ingress drops and the window fixes. The
   merge has gained assertions only since then.
@@ -293,15 +291,17 @@ Which RTL each row was measured on:
 - frame_stats, decay, dma and ctrl: an earlier revision. Their RTL has not changed since.
 
 The unit runs took 20 to 30 minutes each, two at a time on a machine shared with two layouts. The
-small build took 57 minutes, 45 of them in Yosys, with a peak of 1.8 GB. The large build took 96
-minutes with a peak of 4.3 GB.
+small build took 57 minutes, 45 of them in Yosys, with a peak of 1.8 GB. The large build took 89
+minutes, 79 of them in Yosys, with a peak of 4.3 GB.
 
 Both builds meet timing. In the small build the worst path has +505.9 ps. It starts at the item
 register of the sorter (``u_sorter.w_item_r[168]``) and ends in the clock field of the record queue
 (``u_sorter.u_records.r1_clock_r[0]``) through 52 cells, and the other 19 of the 20 worst paths
 start at the same flop and end in the same stage (``r1_hit_r``, ``r1_delayed_r``,
-``r1_multiple_r``), within 1 ps of it. The large build, on the older RTL, had its worst path from
-the same flop with +392 ps. The statistics path that failed an earlier small build by 8.2 ps
+``r1_multiple_r``), within 1 ps of it. The large build has +423.4 ps, from the same flop to the
+due flags of the delayed windows (``u_sorter.u_delayed.due_r[30]``) through 47 cells, and its 20
+worst paths also start there and end in ``due_r`` or the first stage of the record queue, within
+2 ps. The statistics path that failed an earlier small build by 8.2 ps
 (through ``u_sorter.u_stats.shares_r``, with 58 kept boundaries) takes the final join alone and does
 not show among the worst paths. The SDC has no exception beyond the reset one described above, and
 the clock was not relaxed.
