@@ -281,8 +281,9 @@ The worst paths run between these points. Flop names are given without the suffi
 
 Which RTL each row was measured on:
 
-- top_small and top_large: the RTL of commit 5938585, which has the held ingress drops and the
-  sorter's window fixes.
+- top_small and top_large: the RTL with the held ingress drops and the sorter's window fixes, before
+  the delayed-window flags of the sorter, the port stall for held drops and the arrival stamps of the
+  DMA (see the unit runs below).
 - merge, sorter and acct: the RTL with the partner store of the sorter, the shared stop bank of the
   accountant and the 2^30-unit merge limit, before the held ingress drops and the window fixes. The
   merge has gained assertions only since then.
@@ -309,8 +310,9 @@ the clock was not relaxed.
 Unit runs of the changed RTL
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The ingress and the sorter were synthesized alone again with the large build's parameters after
-these changes:
+The ingress, the sorter and the dma were synthesized alone again with the large build's parameters
+after these changes (``make synth SYNTH_RUNS=<unit>:<top>:large``). The last three rows are the RTL
+of this revision, which neither whole build has yet:
 
 .. list-table::
    :header-rows: 1
@@ -331,6 +333,23 @@ these changes:
      - 237,733
      - 340.9
      - ``u_records.r1_delayed_r[37]``
+   * - ingress
+     - a due held drop that meets a word 4 cycles in a row closes the port for one cycle
+     - 10,563
+     - 773.6
+     - ``o_tready`` (from ``i_run``)
+   * - sorter
+     - each delayed entry keeps a flag of whether it still counts as open, cleared by a registered
+       compare with the start of the delay-line head
+     - 243,470
+     - 414.9
+     - ``u_records.r1_multiple_r[11]``
+   * - dma
+     - every buffered record carries a 16-bit arrival stamp, and the flush timer of a part burst
+       starts from its oldest record
+     - 49,398
+     - 847.2
+     - ``u_lm_ring.timer_r`` (from ``i_flush_timeout[15]``)
 
 The sorter's worst path still starts at ``w_item_r[168]`` and lost 74 ps to the new latch select in
 front of the windows.
@@ -682,10 +701,10 @@ tests, which is how we know the scenario itself is right.
 Results
 ~~~~~~~
 
-The netlist is the ``make synth`` run of ``top_small`` given under Results, on the RTL of commit
-5938585 with the held ingress drops and the sorter's window fixes. It has 539,918 standard cells and
+The netlist is the ``make synth`` run of ``top_small`` given under Results, on the RTL with the held
+ingress drops and the sorter's window fixes, before the last three unit changes listed there. It has 539,918 standard cells and
 12 macros. Both checks were run by ``make gate`` on that netlist with the testbench and reference
-model of the same commit, and the singles scenario was also run on the RTL with ``--rtl``.
+model of the same revision, and the singles scenario was also run on the RTL with ``--rtl``.
 
 .. list-table::
    :header-rows: 1
