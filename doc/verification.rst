@@ -914,8 +914,9 @@ scenario ``gate_singles`` (``dv/gate/gate_singles.scn``) to run through the top-
 the checker exactly as an RTL test, in Verilator with flops starting from random values. It moves
 386 singles on four links into list-mode records and one truncated frame of 450,000 ticks, because
 the netlist keeps the default ``FRAME_LEN_MIN`` and refuses the 20,000-tick frames of
-``dv/tests/cases``. Both runs pass in ``make gate`` on the small-build netlist of commit 5938585
-(539,918 cells, from ``make synth``), with the held ingress drops and the sorter's window fixes.
+``dv/tests/cases``. Both runs pass in ``make gate`` on the small-build netlist (539,918 cells, from ``make synth``) of
+the RTL with the held ingress drops and the sorter's window fixes, before the last changes to the
+sorter, the ingress port stall and the DMA arrival stamps.
 The Icarus run covers 3,012 cycles and the Verilator run 24,040, in which the netlist takes 918
 words and writes the same 21 list-mode records and 160 frame records as the RTL. The outputs
 checked, the run times and the results are in the synthesis document (Synthesis and timing,
