@@ -40,8 +40,9 @@ and the busy ticks of every stage. Pairs and frame records go to two host rings 
   word), order and malformed checks, a 64-word FIFO in a RAM wrapper with heartbeat and single holding
   registers, silence that only accepted words end, lagging links that stop holding the watermark after
   `SILENT_TIMEOUT`, words far ahead of local time refused as order errors, lane events with their frame
-  slots, drops stamped ahead of local time held in a 4-entry store until local time passes them, and a
-  stop cut that files late words and held or earlier ahead-stamped drops in the last frame.
+  slots, drops stamped ahead of local time held in a 4-entry store until local time passes them and
+  counted within 36 cycles of it, and a stop cut that files late words and held or earlier
+  ahead-stamped drops in the last frame.
 - Watermark merge: leaves with late tokens and clamps at half the key window, a tree of 2-way nodes on 37-bit keys at one item
   per cycle, a root that checks lateness on the full key, tags frames and inserts the apply and close
   markers behind their own watermarks, and an end of stream at a stop that drains the merge before the
@@ -106,19 +107,21 @@ Figures are in cycles from simulation unless a unit is given. Each names the tar
 | Line and branch coverage, large build | `make coverage` | 97.5% of lines, 97.3% of branches, all 18 cover points hit |
 | Line and branch coverage, small build | `make coverage` | 98.5% of lines, 98.6% of branches, all 18 cover points hit |
 | Conservation, 4 links, 4-entry window (chain, sorter, merge, ingress) | `make formal` | bounded, depths 15, 14, 17, 16 |
+| Ingress and merge never lose or duplicate a single, 4 links | `make formal` (`ingress_mark`, `mark`) | proved by induction, any trace length |
 | Merge in key order, nothing lost or doubled, released within 18 cycles once W passes, 4 links | `make formal` | bounded, depth 20, 16-bit time base, far-ahead limit 2^6 units |
 | No pair both prompt and delayed, 4 links, 4-entry window | `make formal` | bounded, depth 18 |
 | Mutants | `make mutants` | 25 killed, 2 proved equivalent, 2 waived, 1 known survivor (M018), 1 retired (M024) |
 | Conservation in simulation, every outcome within 128 cycles of W passing | `make test` (`formal_sim*`) | longest wait 61 cycles (`formal_sim`) |
 | Random sweep of the small-build scenarios and the conservation simulation, outside CI | `CBD_SEED`/`CBD_KNOBS` sweep in `doc/verification.rst` | 708 runs, 3 distinct failures, all now tests |
+| Random sweep of the large-build scenarios (`stress_all_*`, `throughput_ref_*`), outside CI | `CBD_SEED`/`CBD_KNOBS` sweep in `doc/verification.rst` | 597 runs, one failure at the scenarios' own settings (`stress_all_4ns_seed3`, known) |
 | Murphi models, 15 configurations | `make model` | pass in 16 minutes on one thread, up to 7,171,213 states |
-| Worst setup slack after synthesis, slow corner, 450 MHz, every unit of the large build alone | `make synth` | +126 ps (frame_stats) to +1,087 ps, sorter +341 ps on the current RTL |
-| Whole large build after synthesis, unit tops kept apart, slow corner, 450 MHz | `make synth` (`top_large`) | 1,189,399 cells, 72 macros, 165,318 um^2, worst slack +391.7 ps |
-| Whole small build after synthesis, unit tops kept apart, slow corner, 450 MHz | `make synth` (`top_small`) | 525,857 cells, 12 macros, 73,382 um^2, worst slack +447.0 ps |
+| Worst setup slack after synthesis, slow corner, 450 MHz, every unit of the large build alone | `make synth` | +126 ps (frame_stats) to +1,087 ps; on the current RTL sorter +414.9 ps, ingress +773.6 ps, dma +847.2 ps |
+| Whole large build after synthesis, unit tops kept apart, slow corner, 450 MHz | `make synth` (`top_large`) | 1,237,870 cells, 72 macros, 172,091 um^2, worst slack +423.4 ps |
+| Whole small build after synthesis, unit tops kept apart, slow corner, 450 MHz | `make synth` (`top_small`) | 539,930 cells, 12 macros, 75,216 um^2, worst slack +505.9 ps |
 | Ingress layout (large build), after extraction, 9,027 cells | `make pnr` | passes: routed, no DRC violation, setup +709.5 ps (WC) and +802.5 ps (BC), hold +59.2 ps (WC) and +10.6 ps (BC), on the ingress before the held drops |
 | Decay, ctrl and dma layouts (large build) | `make pnr` | fail, see known issues |
 | Gate-level `regs_strobe` on the small build netlist, from X | `make gate` (`--only reset`) | passes, 3,012 cycles, every control output known from the first edge out of reset |
-| Gate-level `gate_singles` on the small build netlist (525,845 cells) in Verilator, flattened to the Liberty functions of the cells | `make gate` (`--only singles`) | passes, 24,040 cycles, 386 singles, 21 list-mode records and one frame against the model |
+| Gate-level `gate_singles` on the small build netlist (539,918 cells) in Verilator, flattened to the Liberty functions of the cells | `make gate` (`--only singles`) | passes, 24,040 cycles, 386 singles, 21 list-mode records and one frame against the model |
 
 ## Known issues
 
@@ -202,12 +205,13 @@ Each line is a missed target, a failing check, a weakness or a feature not yet b
     `lossless` at windows over 760 ticks).
 14. The fakeram and fakeregfile macros have one library (0.7 V, 25 C), so macro timing is not checked at
     either corner's own conditions.
-15. The gate-level runs used the small-build netlist of the RTL before the held ingress drops and the
-    sorter's window fixes. Verilator simulates the netlist as the Liberty functions of its cells, which
-    were proved equal to the Verilog models for the 59 combinational cell types but not for the flop. The
-    singles run needs 6.5 GB, measures neither latency nor coverage, and checks FIFO-full ticks against
-    zero because the shell ties the FIFO probes off. Icarus runs register accesses only (2.4 cycles per
-    second).
+15. The gate-level runs used the small-build netlist of the RTL with the held ingress drops and the
+    sorter's window fixes, before the sorter's delayed-window flags, the ingress port stall for held
+    drops and the DMA arrival stamps. Verilator simulates the netlist as the Liberty functions of its
+    cells, which were proved equal to the Verilog models for the 61 combinational cell types but not for
+    the flop. The singles run needs 6.6 GB, measures neither latency nor coverage, and checks FIFO-full
+    ticks against zero because the shell ties the FIFO probes off. Icarus runs register accesses only
+    (1.6 cycles per second).
 16. CI_ISSUE
 17. Layout: only the ingress passes `make pnr` (routed, no DRC violation, no negative setup or hold slack
     at WC and BC), and that layout is of the ingress before the held drops. Decay failed five times in
@@ -217,6 +221,8 @@ Each line is a missed target, a failing check, a weakness or a feature not yet b
     of the dma is that the 50 ps minimum input delay leaves out the clock insertion delay of the driving
     register; this was not tried. The reduced merge, acct and sorter were not laid out, and `make pnr` has
     not run as a whole. Best figures are in the synthesis document.
-18. Both whole builds were synthesized on the RTL before the held ingress drops and the sorter's window
-    fixes. The two changed units were synthesized alone again (ingress +816.8 ps, sorter +340.9 ps, down
-    from +414.4 ps), the whole builds were not.
+18. Both whole builds were synthesized on the RTL before the sorter's delayed-window flags, the ingress
+    port stall and the DMA arrival stamps (small +505.9 ps, large +423.4 ps, the worst path of each in
+    the sorter). Those three units were synthesized alone on the current RTL (sorter +414.9 ps, ingress
+    +773.6 ps, dma +847.2 ps), the whole builds were not. The unit runs of merge and acct are older
+    still, and the merge has gained only assertions since.
