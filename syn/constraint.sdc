@@ -4,6 +4,20 @@ set clk_period 2222
 set clk_port [get_ports i_clk]
 create_clock -name core_clock -period $clk_period $clk_port
 
+# Neighbour clock
+# In the block, every register that drives or captures a unit port sits on the same clock tree as
+# the unit, so we time the ports against a virtual clock that arrives as late as that tree. Its
+# source latency stays when the flow propagates the clocks after CTS, while the ideal latency of
+# core_clock gives way to the real tree. Without it every input that goes straight to a flop missed
+# hold by the whole insertion delay and took a hold buffer chain.
+# After CTS the ingress, our smallest tree (1,986 flops, four buffer levels), saw 125 to 161 ps at BC
+# and 207 to 261 ps at WC. We take 120 ps, below its BC minimum, because the tree of the block is at
+# least as deep and one value serves both corners. An input is then never assumed later than it can be.
+set tree_latency_min 120
+create_clock -name port_clock -period $clk_period
+set_clock_latency -source $tree_latency_min [get_clocks port_clock]
+set_clock_latency $tree_latency_min [get_clocks core_clock]
+
 # Port budgets
 # The neighbouring logic launches and captures on registers, so we give it 30% of the period for
 # setup. The minimum input delay is its clock-to-output time, and the negative minimum output
@@ -13,10 +27,10 @@ set input_delay_min 50
 set output_delay_min -50
 
 set non_clock_inputs [all_inputs -no_clocks]
-set_input_delay -max $io_delay_max -clock core_clock $non_clock_inputs
-set_input_delay -min $input_delay_min -clock core_clock $non_clock_inputs
-set_output_delay -max $io_delay_max -clock core_clock [all_outputs]
-set_output_delay -min $output_delay_min -clock core_clock [all_outputs]
+set_input_delay -max $io_delay_max -clock port_clock $non_clock_inputs
+set_input_delay -min $input_delay_min -clock port_clock $non_clock_inputs
+set_output_delay -max $io_delay_max -clock port_clock [all_outputs]
+set_output_delay -min $output_delay_min -clock port_clock [all_outputs]
 
 # Port drive and load
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $non_clock_inputs
