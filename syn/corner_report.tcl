@@ -8,10 +8,13 @@ if { [ord::get_db_block] == "NULL" } {
   read_spef $::env(RESULTS_DIR)/6_final.spef
 }
 
+# Port paths form a group of their own (port_clock), so the worst path is taken after sorting
+# over both groups.
 set report [open $::env(REPORTS_DIR)/6_corners.rpt w]
 foreach name $::env(CORNERS) {
   foreach {check delay} {setup max hold min} {
-    set path_ends [find_timing_paths -corner $name -path_delay $delay -group_path_count 1]
+    set path_ends [find_timing_paths -corner $name -path_delay $delay -group_path_count 1 \
+      -sort_by_slack]
     if { [llength $path_ends] == 0 } {
       error "no constrained $check path at corner $name"
     }

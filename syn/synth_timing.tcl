@@ -35,7 +35,8 @@ set area [expr {$area_dbu / pow([$block getDbUnitsPerMicron], 2)}]
 
 # Worst setup path overall and between registers
 proc worst_path { args } {
-  set path_ends [find_timing_paths -corner WC -path_delay max -group_path_count 1 {*}$args]
+  set path_ends [find_timing_paths -corner WC -path_delay max -group_path_count 1 -sort_by_slack \
+    {*}$args]
   if { [llength $path_ends] == 0 } {
     error "no constrained path found"
   }
