@@ -620,7 +620,7 @@ inserted on each constraint set.
    * - dma
      - large
      - 38,086
-     - 41%
+     - 43%
      - 7,011 (not converged), 3,077
      - global routing
      - 534.1, 22.4
