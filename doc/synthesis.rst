@@ -438,23 +438,23 @@ their separate minimum and maximum values.
      - -50
      - 667
 
-The 120 ps is a lower bound of the insertion delay. We ran the ingress through CTS alone (the
-flow's ``cts`` target with ``syn/config.mk``) and read ``report_clock_latency`` on its
-``4_1_cts.odb``. Its 1,986 flops sit behind four buffer levels and see the clock 125 to 161 ps late at
-BC and 207 to 261 ps late at WC. The tree of the whole block, with over a million cells, is deeper,
-and OpenSTA takes one latency for both corners, so we take the BC minimum rounded down. An input is then
-never assumed to change later than it can, which keeps input hold safe. Output hold is the weaker
-side. The neighbour's capturing flop is assumed at 120 ps, while in the block it sits at about our
-own insertion delay, give or take the skew between the two branches. The 50 ps of the minimum output
+The 120 ps is a lower bound of the insertion delay. We ran the ingress through CTS alone (the flow's
+``cts`` target with ``syn/config.mk``) and read ``report_clock_latency`` on its ``4_1_cts.odb``. Its
+1,986 flops sit behind four buffer levels and see the clock 125 to 161 ps late at BC and 207 to 261
+ps late at WC. The tree of the whole block, with over a million cells, is deeper, and OpenSTA takes
+one latency for both corners, so we take the BC minimum rounded down. An input is then never assumed
+to change later than it can, which keeps input hold safe. Output hold is the weaker side. The
+neighbour's capturing flop is assumed at 120 ps, while in the block it sits at about our own
+insertion delay, give or take the skew between the two branches. The 50 ps of the minimum output
 delay must then cover its hold time and that skew.
 
 Before this change the ports were timed against ``core_clock`` itself. Once the clock was
 propagated, an input that goes straight to a flop arrived 50 ps after the edge but was captured
-about 150 ps after it at BC, so hold repair put a chain of buffers on every such input. The CTS
-run of the ingress above was made on the old constraints and inserted 1,808 hold buffers, the dma ran out of buffers, and
-ctrl and frame_stats took 3,205 and 2,551. On the same ingress clock tree with the new
-constraints, the worst input hold path (``i_item_ready`` to ``u_out.rd_ptr_r``) has 140 ps of slack
-with those buffers still in place.
+about 150 ps after it at BC, so hold repair put a chain of buffers on every such input. The CTS run
+of the ingress above was made on the old constraints and inserted 1,808 hold buffers, the dma ran
+out of buffers, and ctrl and frame_stats took 3,205 and 2,551. On the same ingress clock tree with
+the new constraints, the worst input hold path (``i_item_ready`` to ``u_out.rd_ptr_r``) has 140 ps
+of slack with those buffers still in place.
 
 Corner libraries
 ~~~~~~~~~~~~~~~~
@@ -473,13 +473,13 @@ is timed correctly only on its standard-cell part.
 Layout results
 ~~~~~~~~~~~~~~
 
-The ingress was laid out twice, both times before the port clock was added, so its ports were
-timed against ``core_clock`` itself and neither run has been repeated. The first run used the flow
-of ``make pnr`` with the same config and unit list, before ``HOLD_SLACK_MARGIN`` was set, on the ingress before the lagging and stop
-cut logic. Its ``6_corners.rpt`` came from ``syn/corner_report.tcl`` run alone on the final layout,
-and ``make pnr-check`` read it. The second run is ``make pnr PNR_RUNS=ingress:cbd_link_ingress:large``
-on the final RTL, with the margin. Slack is after extraction, in ps. Cells are standard cells without
-fill.
+The ingress was laid out twice, both times before the port clock was added, so its ports were timed
+against ``core_clock`` itself and neither run has been repeated. The first run used the flow of
+``make pnr`` with the same config and unit list, before ``HOLD_SLACK_MARGIN`` was set, on the
+ingress before the lagging and stop cut logic. Its ``6_corners.rpt`` came from
+``syn/corner_report.tcl`` run alone on the final layout, and ``make pnr-check`` read it. The second
+run is ``make pnr PNR_RUNS=ingress:cbd_link_ingress:large`` on the final RTL, with the margin. Slack
+is after extraction, in ps. Cells are standard cells without fill.
 
 .. list-table::
    :header-rows: 1
@@ -532,10 +532,9 @@ detailed routing, on a machine loaded with other jobs.
 
 Every other layout on the old constraints failed. The table gives the best figures of each, in ps
 over both corners after the last stage that timed the design, and the paragraphs below say how each
-run ended. The routing runs
-of decay and ctrl were stopped because they would not have ended in the time we had, not because the
-router gave up. Decay, ctrl and frame_stats are laid out on RTL that has not
-changed since, and the dma on the RTL of this revision.
+run ended. The routing runs of decay and ctrl were stopped because they would not have ended in the
+time we had, not because the router gave up. Decay, ctrl and frame_stats are laid out on RTL that
+has not changed since, and the dma on the RTL of this revision.
 
 .. list-table::
    :header-rows: 1
@@ -594,16 +593,17 @@ The clock tree of the dma has five levels to its 6,387 flops, while the macros s
 After it, 5,082 endpoints missed hold, led by the read pointers of both rings and the write data of
 the list-mode buffer macro, and repair stopped at the flow's buffer limit with -113.7 ps left. Setup
 was met with 488.8 ps after placement. The minimum input delay of 50 ps did not include the clock
-insertion delay of the register that drives the input in the block, so every input that goes straight to a flop missed hold by that
-delay. The ctrl (3,205 hold buffers) and frame_stats (2,551) runs show the same effect on a smaller
-scale. This is what the port clock described above corrects.
+insertion delay of the register that drives the input in the block, so every input that goes
+straight to a flop missed hold by that delay. The ctrl (3,205 hold buffers) and frame_stats (2,551)
+runs show the same effect on a smaller scale. This is what the port clock described above corrects.
 
-The dma and ctrl were then laid out again with the port clock, on the same RTL, with
-``make pnr PNR_RUNS=dma:cbd_dma:large`` and ``make pnr PNR_RUNS=ctrl:cbd_ctrl:large``. Both
-passed the clock tree and global routing with hold met at both corners, and both were still in
-detailed routing when this was written, so neither has a final report. The table gives the
-figures of the last finished stage, in ps over both corners, and the hold buffers that CTS
-inserted on each constraint set.
+The dma and ctrl were then laid out again with the port clock, on the same RTL, with ``make pnr
+PNR_RUNS=dma:cbd_dma:large`` and ``make pnr PNR_RUNS=ctrl:cbd_ctrl:large``. The dma passed the clock
+tree and global routing and the ctrl the clock tree, with hold met at both corners. The dma was in
+detailed routing and the ctrl in global routing when this was written, so neither has a final
+report. The table gives the figures of the last finished stage, in ps over both corners, and the
+hold buffers that CTS inserted on each constraint set. Minutes are wall time on a machine shared
+with other jobs.
 
 .. list-table::
    :header-rows: 1
@@ -635,14 +635,14 @@ inserted on each constraint set.
      - 20, 0.8 GB
 
 The dma shows the limit of the port clock. Its own tree is deeper than the ingress tree the 120 ps
-came from, at 172 to 251 ps at BC and 276 to 353 ps at WC, so an input that goes straight to a
-flop still reaches it more than 100 ps early at WC. Before repair 2,571 endpoints missed hold by up
-to 171.2 ps, led by ``u_fr_ring.rd_ptr_r`` from ``i_fr_cfg``. Repair now converged, but at least 1,756
-of its 3,077 buffers sit on paths from inputs, with up to eight on one path. A single source
-latency cannot follow the tree at both corners. We checked with OpenSTA on the CTS database of the
-dma that ``set_input_delay -reference_pin`` on a flop clock pin makes an input launch from the
-propagated tree at each corner (206.5 ps at BC and 312.9 ps at WC for that pin), but no layout has
-been made with it.
+came from, at 172 to 251 ps at BC and 276 to 353 ps at WC, so an input that goes straight to a flop
+is launched up to 183 ps ahead of the clock of that flop at WC and 81 ps ahead at BC. Before repair
+2,571 endpoints missed hold by up to 171.2 ps, led by ``u_fr_ring.rd_ptr_r`` from ``i_fr_cfg``.
+Repair now converged, but at least 1,756 of its 3,077 buffers sit on paths from inputs, with up to
+eight on one path. A single source latency cannot follow the tree at both corners. We checked with
+OpenSTA on the CTS database of the dma that ``set_input_delay -reference_pin`` on a flop clock pin
+makes an input launch from the propagated tree at each corner (206.5 ps at BC and 312.9 ps at WC for
+that pin), but no layout has been made with it.
 
 The reduced merge, acct and sorter have not been laid out, and ``make pnr`` has not run as a whole. Two
 layouts beside a whole-block synthesis and the test suite do not fit in 23 GB, so ``make pnr`` keeps to
