@@ -598,12 +598,13 @@ straight to a flop missed hold by that delay. The ctrl (3,205 hold buffers) and 
 runs show the same effect on a smaller scale. This is what the port clock described above corrects.
 
 The dma and ctrl were then laid out again with the port clock, on the same RTL, with ``make pnr
-PNR_RUNS=dma:cbd_dma:large`` and ``make pnr PNR_RUNS=ctrl:cbd_ctrl:large``. The dma passed the clock
-tree and global routing and the ctrl the clock tree, with hold met at both corners. The dma was in
-detailed routing and the ctrl in global routing when this was written, so neither has a final
-report. The table gives the figures of the last finished stage, in ps over both corners, and the
-hold buffers that CTS inserted on each constraint set. Minutes are wall time on a machine shared
-with other jobs.
+PNR_RUNS=dma:cbd_dma:large`` and ``make pnr PNR_RUNS=ctrl:cbd_ctrl:large``. Both passed the clock
+tree and global routing with hold met at both corners and no routing overflow. Both were in the
+first pass of detailed routing when this was written, so neither has a final report. The table gives
+the figures after global routing, in ps over both corners, and the hold buffers that CTS inserted on
+each constraint set. Minutes are wall time on a machine shared with other jobs. Global routing of
+the dma took 51 minutes, nearly all of it in pin access ahead of 13 seconds of routing, and the
+process used about one core of the four it was given.
 
 .. list-table::
    :header-rows: 1
@@ -630,9 +631,9 @@ with other jobs.
      - 30,963
      - 43%
      - 3,205, 712
-     - clock tree
-     - 546.6, 20.1
-     - 20, 0.8 GB
+     - global routing
+     - 525.2, 25.5
+     - 44, 1.1 GB
 
 The dma shows the limit of the port clock. Its own tree is deeper than the ingress tree the 120 ps
 came from, at 172 to 251 ps at BC and 276 to 353 ps at WC, so an input that goes straight to a flop
