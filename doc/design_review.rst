@@ -245,7 +245,8 @@ Findings of the directed scenarios and the random sweep
 
 New top-level scenarios written from the specification alone, and a sweep of the random scenarios over new
 seeds and settings (see the verification document), found V1 to V6. V7 came from reading the held drop
-logic against the specification. Each failing case is kept as a test.
+logic against the specification, V8 from the DMA burst checks, and V9 from the random sweep of the large
+build. Each failing case is kept as a test.
 
 .. list-table::
    :header-rows: 1
@@ -309,4 +310,20 @@ logic against the specification. Each failing case is kept as a test.
      - A due drop that meets a single or heartbeat four cycles in a row holds TREADY low for one cycle,
        so it is counted within 36 cycles of local time reaching its stamp (``a_held_drop_leaves``).
      - ``ingress`` unit test (busy link), ``busy_held_drops``
-
+   * - V8
+     - After a backlog, the part burst left behind the last full burst was timed from that burst instead
+       of from its oldest record, so it went out up to ``FLUSH_TIMEOUT`` cycles after the bus was free
+       (in ``dma_flush_backlog`` at cycle 6,734 instead of 6,607).
+     - serious
+     - Every buffered record carries a 16-bit arrival stamp, and the flush timer loads the stamp of the
+       first record behind the next full burst in the cycle after a grant (``a_flush_wait_bounded``,
+       ``a_part_burst_not_early``). A wait of 2^16 cycles or more wraps (known issue).
+     - ``dma_flush_backlog``, ``stress_all_4ns``, ``dma`` unit test (backlog)
+   * - V9
+     - At the rated 256 Mcps with every single qualified and every pair accepted, a burst on one link met
+       a sorter backlog of about 2,000 cycles, its FIFO was full for 87 cycles, and one single was lost
+       as ``overflow``.
+     - serious
+     - None yet. The sorter sustains about 0.75 items per cycle, and the stress scan needs more in its
+       bursts (known issue).
+     - ``stress_all_4ns_seed3`` (known-failing)

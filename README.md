@@ -119,7 +119,7 @@ Figures are in cycles from simulation unless a unit is given. Each names the tar
 | Whole large build after synthesis, unit tops kept apart, slow corner, 450 MHz | `make synth` (`top_large`) | 1,237,870 cells, 72 macros, 172,091 um^2, worst slack +423.4 ps |
 | Whole small build after synthesis, unit tops kept apart, slow corner, 450 MHz | `make synth` (`top_small`) | 539,930 cells, 12 macros, 75,216 um^2, worst slack +505.9 ps |
 | Ingress layout (large build), after extraction, 9,027 cells | `make pnr` | passes: routed, no DRC violation, setup +709.5 ps (WC) and +802.5 ps (BC), hold +59.2 ps (WC) and +10.6 ps (BC), on the ingress before the held drops |
-| Decay, ctrl and dma layouts (large build) | `make pnr` | fail, see known issues |
+| Decay, ctrl and dma layouts (large build) | `make pnr` | not passed, see known issues |
 | Gate-level `regs_strobe` on the small build netlist, from X | `make gate` (`--only reset`) | passes, 3,012 cycles, every control output known from the first edge out of reset |
 | Gate-level `gate_singles` on the small build netlist (539,918 cells) in Verilator, flattened to the Liberty functions of the cells | `make gate` (`--only singles`) | passes, 24,040 cycles, 386 singles, 21 list-mode records and one frame against the model |
 
@@ -214,13 +214,17 @@ Each line is a missed target, a failing check, a weakness or a feature not yet b
     (1.6 cycles per second).
 16. CI_ISSUE
 17. Layout: only the ingress passes `make pnr` (routed, no DRC violation, no negative setup or hold slack
-    at WC and BC), and that layout is of the ingress before the held drops. Decay failed five times in
-    detailed routing (best: 7,923 violations after the first pass, with two sites of cell padding), ctrl
-    twice (4,846 violations left in the second pass when it was stopped), frame_stats (reduced) once, and
-    the dma once at the clock tree, where hold repair stopped at the buffer limit with -113.7 ps. Our reading
-    of the dma is that the 50 ps minimum input delay leaves out the clock insertion delay of the driving
-    register; this was not tried. The reduced merge, acct and sorter were not laid out, and `make pnr` has
-    not run as a whole. Best figures are in the synthesis document.
+    at WC and BC), and that layout is of the ingress before the held drops and before the port clock of
+    the SDC. The port clock (a virtual clock 120 ps late, as a neighbour on the same tree) made hold
+    repair converge: the dma needed 3,077 buffers instead of failing after 7,011, and ctrl 712 instead of
+    3,205. With it, the dma and ctrl (large) passed the clock tree and global routing with hold met at
+    both corners (dma setup +534.1 ps and hold +22.4 ps, ctrl +525.2 ps and +25.5 ps), but neither had
+    finished detailed routing when this revision was cut (DMA_DRT_STATE). One latency cannot follow
+    a tree at both corners, so the dma still spends about 1,700 buffers on input hold; a per-corner launch
+    from a flop of the tree (`set_input_delay -reference_pin`) was checked in OpenSTA but not laid out.
+    Earlier, decay failed five times in detailed routing (best: 7,923 violations after the first pass)
+    and frame_stats (reduced) once. The reduced merge, acct and sorter were not laid out, and `make pnr`
+    has not run as a whole. Best figures are in the synthesis document.
 18. Both whole builds were synthesized on the RTL before the sorter's delayed-window flags, the ingress
     port stall and the DMA arrival stamps (small +505.9 ps, large +423.4 ps, the worst path of each in
     the sorter). Those three units were synthesized alone on the current RTL (sorter +414.9 ps, ingress
