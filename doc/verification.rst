@@ -867,11 +867,12 @@ place.
    * - Decision latency, singles the testbench asserts
      - Every single in ``poisson_basic_*`` (735 to 770 cycles) and 99.8% to 100% of the singles in
        ``throughput_ref_*`` (784 to 839 cycles), stalled singles included, bound 1201. Elsewhere only the
-       singles with the sorter ready, from none in ``overflow`` and under 0.1% in ``stress_all_*`` to
-       every single in the short directed scenarios
+       singles with the sorter ready, from none in ``overflow`` and ``stress_all_*`` to every single in
+       the short directed scenarios
    * - Decision latency with the sorter stalled, not asserted
-     - Up to 1959 cycles in ``stress_all_16ns`` (1403 without the stall cycles), 1600 in
-       ``stress_all_1ns`` and 1279 in ``stress_all_4ns``, outside the premise
+     - Not measured in ``stress_all_*`` since the ``SILENT_TIMEOUT`` reset value became 256, because
+       their detectors then go silent between words. Before, up to 1959 cycles in ``stress_all_16ns``
+       (1403 without the stall cycles), 1600 in ``stress_all_1ns`` and 1279 in ``stress_all_4ns``
    * - FIFO-full and sorter stall ticks against the testbench's own count (``dv/run_tests.py`` on every
        top-level scenario of ``make test``)
      - Equal in every frame of every scenario. Decided to the tick everywhere except some sorter stall

@@ -153,8 +153,8 @@ Each line is a missed target, a failing check, a weakness or a feature not yet b
    (none in `overflow` or `stress_all_*`, whose detectors vary their lag by up to 896 ticks and so go
    silent between words at the `SILENT_TIMEOUT` reset value of 256). In `poisson_basic_*` and
    `throughput_ref_*`, which set `SILENT_TIMEOUT` to 1024, it asserts 99.8% to 100%, stalled singles
-   included. Ingress drops and late singles are counted but not
-   timed. `stress_all_16ns` reaches 2,013 cycles with the sorter stalled.
+   included. The `stress_all_*` scenarios now measure no latency at all, also not behind a sorter stall.
+   Ingress drops and late singles are counted but not timed.
 6. Under `all`, a window close is still held while an arrival naming its entry is being admitted, or while
    the previous single of the same entry still has pairs in the partner store. How often this delays
    outcomes at the top level is not measured. The conservation simulation waits 128 cycles after W passes
