@@ -856,9 +856,9 @@ place.
    * - Run
      - Result
    * - ``dv/model/test_model.py``
-     - 23 cases pass
-   * - The tests of ``dv/tests.txt`` (``make test``)
-     - 68 pass. ``throughput_ref_all_table`` is known-failing (the record queue loses arrivals under ``all`` with every pair accepted)
+     - 27 cases pass
+   * - The tests of ``dv/tests.txt`` (``make test``, and again under ``make coverage``)
+     - 111 pass. ``stress_all_4ns_seed3`` is known-failing (a link FIFO overflows behind a sorter backlog)
    * - ``full_frames_large`` (``make full-frames``)
      - Passes: four frames (three closed by W and the truncated one), 778,369 singles counted, decision
        latency 880 cycles against the bound of 1201
