@@ -639,8 +639,10 @@ runs show the same effect on a smaller scale. This is what the port clock descri
 
 The dma and ctrl were then laid out again with the port clock, on the same RTL, with ``make pnr
 PNR_RUNS=dma:cbd_dma:large`` and ``make pnr PNR_RUNS=ctrl:cbd_ctrl:large``. Both passed the clock
-tree and global routing with hold met at both corners and no routing overflow. Both were in the
-first pass of detailed routing when this was written, so neither has a final report. The table gives
+tree and global routing with hold met at both corners and no routing overflow. Neither finished
+detailed routing, so neither has a final report. The first pass of the dma ended with 6,419
+violations after 91 minutes at 11.5 GB, and ctrl had 2,002 at 70% of its first pass after 64 minutes
+at 9.3 GB, when both were stopped. The table gives
 the figures after global routing, in ps over both corners, and the hold buffers that CTS inserted on
 each constraint set. Minutes are wall time on a machine shared with other jobs. Global routing of
 the dma took 51 minutes, nearly all of it in pin access ahead of 13 seconds of routing, and the

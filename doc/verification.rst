@@ -1149,6 +1149,11 @@ in the worker of its row, beside the other rows. This matters because the M019 p
 Because the steps share the machine, a formal task and the build of a top-level testbench ahead of its
 scenarios may each take an hour of wall time. One that runs longer fails, like any other time-out.
 
+The last run on a clean clone took 61 minutes on a machine that was also running two layouts: coverage
+21 minutes with lint (9), elab (11) and formal (21) beside it, mutants 13 and the tests 27. The run before,
+on an idle machine, took 35 minutes. In the loaded run ten unit testbenches ran past the 900 s build
+time-out of the test step, so the time-out of a unit build is now 1800 s.
+
 Nothing is cached between runs. A clean clone starts with no build folders, so every model is built and
 every proof is run from the sources of the run.
 

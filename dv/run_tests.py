@@ -13,7 +13,7 @@ import threading
 import time
 from pathlib import Path
 
-BUILD_TIMEOUT = 900
+BUILD_TIMEOUT = 1800
 RUN_TIMEOUT = 600
 # A scenario script builds the top-level testbench inside its own run when it is out of date
 SCRIPT_BUILD_TIMEOUT = 1800

@@ -212,14 +212,19 @@ Each line is a missed target, a failing check, a weakness or a feature not yet b
     the flop. The singles run needs 6.6 GB, measures neither latency nor coverage, and checks FIFO-full
     ticks against zero because the shell ties the FIFO probes off. Icarus runs register accesses only
     (1.6 cycles per second).
-16. CI_ISSUE
+16. `.ci/run` on a clean clone took 61 minutes on a machine shared with two layouts (coverage 21 minutes
+    with lint, elab and formal beside it, mutants 13, tests 27), over the half-hour aim and within the
+    two-hour limit. `make formal` alone took 21 minutes there, over its 15-minute aim. In that run the
+    test step lost 10 unit tests to the 900 s build time-out, the same tests having passed in its coverage
+    step. The build time-out is now 1800 s. The run before, on an idle machine, took 35 minutes.
 17. Layout: only the ingress passes `make pnr` (routed, no DRC violation, no negative setup or hold slack
     at WC and BC), and that layout is of the ingress before the held drops and before the port clock of
     the SDC. The port clock (a virtual clock 120 ps late, as a neighbour on the same tree) made hold
     repair converge: the dma needed 3,077 buffers instead of failing after 7,011, and ctrl 712 instead of
     3,205. With it, the dma and ctrl (large) passed the clock tree and global routing with hold met at
     both corners (dma setup +534.1 ps and hold +22.4 ps, ctrl +525.2 ps and +25.5 ps), but neither had
-    finished detailed routing when this revision was cut (DMA_DRT_STATE). One latency cannot follow
+    finished detailed routing. The dma's first routing pass ended with 6,419 violations after 91 minutes
+    at 11.5 GB, and ctrl had 2,002 at 70% of its first pass after 64 minutes, when both were stopped. One latency cannot follow
     a tree at both corners, so the dma still spends about 1,700 buffers on input hold; a per-corner launch
     from a flop of the tree (`set_input_delay -reference_pin`) was checked in OpenSTA but not laid out.
     Earlier, decay failed five times in detailed routing (best: 7,923 violations after the first pass)
