@@ -48,6 +48,7 @@ module cbd_acct_sequencer
   localparam int WAIT_W = 2;
   localparam logic [WAIT_W-1:0] PIPE_WAIT = WAIT_W'(2);
   localparam int DRAIN_W = $clog2(DRAIN_CYCLES + 1);
+  localparam int NUM_FIRST = 2;
 
   typedef struct packed {
     logic [FRAME_LEN_W-1:0]  length;
@@ -141,6 +142,15 @@ module cbd_acct_sequencer
   tick_t                          sum_r;
   logic         [        LOW_W:0] add_low;
 
+  // First view adders
+  tick_t        [  NUM_FIRST-1:0] first_span;
+  logic         [  NUM_FIRST-1:0] first_carry_r;
+  logic         [      LOW_W-1:0] first_low_r      [NUM_FIRST];
+  logic         [     HIGH_W-1:0] first_high_r     [NUM_FIRST];
+  logic         [     HIGH_W-1:0] first_start_r;
+  tick_t        [  NUM_FIRST-1:0] first_bound;
+  logic                           first_view_r;
+
   // Published view
   logic                           view_running_r;
   logic         [FRAME_IDX_W-1:0] view_index_r;
@@ -211,6 +221,29 @@ module cbd_acct_sequencer
     sum_r        <= {add_a_high_r + add_b_high_r + HIGH_W'(add_carry_r), add_low_r};
   end
 
+  // First view. The serial bind takes about 14 cycles, but a link may send from the cycle after the
+  // start, and its first lane event takes its slot three cycles later. So we add L and 2L to
+  // FRAME_START on the side, low half in the start cycle and high half in the next, and publish
+  // B(0) to B(2) at once. An arm can't rebind frame 0 here, because its APPLY_TIME must be later
+  // than W, which starts at FRAME_START.
+  assign first_span[0] = TICK_W'(i_shadow_set.frame_length);
+  assign first_span[1] = TICK_W'({i_shadow_set.frame_length, 1'b0});
+
+  always_ff @(posedge i_clk) begin
+    first_start_r <= i_shadow_set.frame_start[TICK_W-1:LOW_W];
+    for (int b = 0; b < NUM_FIRST; b++) begin
+      {first_carry_r[b], first_low_r[b]} <= {1'b0, i_shadow_set.frame_start[LOW_W-1:0]} +
+          {1'b0, first_span[b][LOW_W-1:0]};
+      first_high_r[b] <= first_span[b][TICK_W-1:LOW_W];
+    end
+  end
+
+  for (genvar b = 0; b < NUM_FIRST; b++) begin : g_first
+    assign first_bound[b] = {
+      first_start_r + first_high_r[b] + HIGH_W'(first_carry_r[b]), first_low_r[b]
+    };
+  end
+
   // Sequencer
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -250,9 +283,11 @@ module cbd_acct_sequencer
       view_mid_r     <= '0;
       view_stop_r    <= '0;
       view_last_r    <= 1'b0;
+      first_view_r   <= 1'b0;
     end else begin
-      bind_done_r <= 1'b0;
-      stopped_r   <= 1'b0;
+      bind_done_r  <= 1'b0;
+      stopped_r    <= 1'b0;
+      first_view_r <= 1'b0;
       if (wait_r != '0) begin
         wait_r <= wait_r - WAIT_W'(1);
       end
@@ -276,6 +311,8 @@ module cbd_acct_sequencer
       end
 
       case (state_r)
+        // The merge can close frame 0 on the first view, before the bind is done. No advance is
+        // marked, so that the first publish keeps that closing flag.
         SEQ_IDLE: begin
           if (i_start) begin
             state_r        <= SEQ_DISPATCH;
@@ -286,7 +323,8 @@ module cbd_acct_sequencer
             bind_queue_r   <= 2'b11;
             last_r         <= 1'b0;
             show_last_r    <= 1'b0;
-            advancing_r    <= 1'b1;
+            advancing_r    <= 1'b0;
+            first_view_r   <= 1'b1;
             arm_bound_r    <= 1'b0;
             stop_pending_r <= 1'b0;
             stop_checked_r <= 1'b0;
@@ -456,6 +494,16 @@ module cbd_acct_sequencer
         end
       endcase
 
+      // First view of the run, the cycle after the start
+      if (first_view_r) begin
+        view_running_r <= 1'b1;
+        view_index_r   <= '0;
+        view_start_r   <= boundary_r[0];
+        view_mid_r     <= first_bound[0];
+        view_stop_r    <= first_bound[1];
+        view_last_r    <= 1'b0;
+      end
+
       // A cancelled arm is forgotten at once
       if (!i_armed) begin
         arm_seen_r    <= 1'b0;
@@ -623,8 +671,8 @@ module cbd_acct_sequencer
     end
   end
 
-  // Now view. Until the first view of a run is out, frame 0 is taken to run from FRAME_START for
-  // half the tick range, so no tick of the first cycles is lost. From the stop cycle on the stop time
+  // Now view. Until the first view of a run is out, in the start cycle and the one after, frame 0
+  // is taken to run from FRAME_START for half the tick range, so no tick of the first cycles is lost. From the stop cycle on the stop time
   // ends the view, and every later tick is ahead of it.
   localparam tick_t HALF_RANGE = tick_t'(1) << (TICK_W - 1);
 

@@ -1242,6 +1242,11 @@ module cbd_link_ingress
   a_one_drop_cause :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(order_error && overflow));
 
+  // Every slot is taken against a view of the current run, also in the first cycles after a start
+  a_slot_view_running :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      extended_valid_r || release_valid_r |-> i_view.running);
+
   // Words resolved after the cut are either cut or before the stop time, so the tally is closed
   a_no_refile_after_cut :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_start)

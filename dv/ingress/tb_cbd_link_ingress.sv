@@ -37,6 +37,49 @@ module tb_cbd_link_ingress;
   lane_event_t        lane;
   logic               malformed;
 
+  // The start cases take the view from the frame sequencer of the accountant
+  bit                 view_from_sequencer = 1'b0;
+  frame_view_t        dut_view;
+  frame_view_t        sequencer_view;
+  acq_set_t           shadow_set = '0;
+  logic               close_inserted = 1'b0;
+  logic               close_marker = 1'b0;
+  logic               flush_done = 1'b0;
+  logic               frame_done = 1'b0;
+  logic               flush;
+  logic               frame_ready;
+
+  assign dut_view = view_from_sequencer ? sequencer_view : view;
+
+  cbd_acct_sequencer u_sequencer (
+      .i_clk           (clk),
+      .i_rst_n         (rst_n),
+      .i_now           (now),
+      .i_start         (start && view_from_sequencer),
+      .i_stop          (stop && view_from_sequencer),
+      .i_stop_time     (stop_time),
+      .o_active        (),
+      .o_stopped       (),
+      .i_shadow_set    (shadow_set),
+      .i_armed         (1'b0),
+      .i_apply_time    ('0),
+      .o_bind_done     (),
+      .i_wmark         ('0),
+      .o_view          (sequencer_view),
+      .o_now_in_frame  (),
+      .i_close_inserted(close_inserted),
+      .i_marker_valid  (close_marker),
+      .i_marker_kind   (ITEM_CLOSE),
+      .o_flush         (flush),
+      .o_flush_bank    (),
+      .i_flush_done    (flush_done),
+      .o_release       (),
+      .o_reading       (),
+      .o_frame_ready   (frame_ready),
+      .o_frame_desc    (),
+      .i_frame_done    (frame_done)
+  );
+
   cbd_link_ingress #(
       .LINK_ID(LINK_ID)
   ) u_dut (
@@ -54,7 +97,7 @@ module tb_cbd_link_ingress;
       .i_enable        (enable),
       .i_now           (now),
       .i_silent_timeout(SILENT_W'(1024)),
-      .i_view          (view),
+      .i_view          (dut_view),
       .o_item_valid    (item_valid),
       .i_item_ready    (item_ready),
       .o_item          (item),
@@ -663,8 +706,81 @@ module tb_cbd_link_ingress;
     run_cycles(DRAIN_CYCLES);
   endtask
 
+  // Close the sequencer's frame as the merge, sorter and statistics unit would
+  task automatic close_frame();
+    close_inserted <= 1'b1;
+    @(posedge clk);
+    close_inserted <= 1'b0;
+    close_marker   <= 1'b1;
+    @(posedge clk);
+    close_marker <= 1'b0;
+    while (!flush) @(posedge clk);
+    flush_done <= 1'b1;
+    @(posedge clk);
+    flush_done <= 1'b0;
+    while (!frame_ready) @(posedge clk);
+    frame_done <= 1'b1;
+    @(posedge clk);
+    frame_done <= 1'b0;
+  endtask
+
+  // Lane events of the cycle TREADY rises, with the view of the accountant. FRAME_START is 40 ticks
+  // ahead and frames are 300 ticks long. A heartbeat at local time and an order drop just after it
+  // lie before frame 0, so both count in frame 0 (bank 0) as range. Heartbeats stamped in frame 1
+  // and past B(2) count in bank 1. The first run follows a reset of the sequencer and ends in
+  // frame 1, and the second run comes without a reset.
+  task automatic start_view_run(string phase);
+    tick_t frame_start;
+    frame_start             = now + tick_t'(40);
+    shadow_set.frame_start  = frame_start;
+    shadow_set.frame_length = FRAME_LEN_W'(300);
+    start_scripted();
+    send_words('{heartbeat_at(now, 1), single_at(now + tick_t'(2)), single_at(now + tick_t'(1)),
+               heartbeat_at(frame_start + tick_t'(310), 2),
+               heartbeat_at(frame_start + tick_t'(610), 4)});
+    run_cycles(20);
+
+    if (deads.size() != 3) begin
+      fail($sformatf("%s: %0d dead-tick events, expected 3", phase, deads.size()));
+    end else begin
+      check_slot({phase, ": dead ticks before frame 0"}, deads[0].dead_slot,
+                 '{range: 1'b1, bank: 1'b0});
+      check_slot({phase, ": dead ticks in frame 1"}, deads[1].dead_slot,
+                 '{range: 1'b0, bank: 1'b1});
+      check_slot({phase, ": dead ticks past B(2)"}, deads[2].dead_slot,
+                 '{range: 1'b1, bank: 1'b1});
+    end
+    if (drops.size() != 1) begin
+      fail($sformatf("%s: %0d drops, expected 1", phase, drops.size()));
+    end else begin
+      if (drops[0].drop_outcome != CNT_ORDER) fail({phase, ": drop not counted as order"});
+      check_slot({phase, ": order drop before frame 0"}, drops[0].drop_slot,
+                 '{range: 1'b1, bank: 1'b0});
+    end
+    $display("%-26s dead events %0d, drops %0d", phase, deads.size(), drops.size());
+
+    // Close frame 0 and stop in frame 1
+    run_cycles(30);
+    close_frame();
+    while (now < frame_start + tick_t'(320)) @(posedge clk);
+    stop_now(1'b1);
+    close_frame();
+    run_cycles(10);
+  endtask
+
+  task automatic start_view_case();
+    view_from_sequencer = 1'b1;
+    start_view_run("first view after reset");
+    start_view_run("first view of a second run");
+    view_from_sequencer = 1'b0;
+  endtask
+
   initial begin
     longint unsigned taken_at_stop;
+
+    view <= view_of(
+        0, NOW_START, NOW_START + tick_t'(1_000_000), NOW_START + tick_t'(2_000_000), 1'b0
+    );
 
     // Words offered in reset and while stopped are never taken
     valid_percent = 100;
@@ -727,6 +843,7 @@ module tb_cbd_link_ingress;
     far_ahead_case();
     busy_link_case();
     epoch_only_case();
+    start_view_case();
     if (errors == 0) $display("PASS ingress");
     else $display("FAIL ingress %0d errors", errors);
     $finish;
