@@ -762,7 +762,7 @@ module tb_cbd_link_ingress;
     // Close frame 0 and stop in frame 1
     run_cycles(30);
     close_frame();
-    while (now < frame_start + tick_t'(320)) @(posedge clk);
+    while (tick_t'(now - frame_start) < tick_t'(320)) @(posedge clk);
     stop_now(1'b1);
     close_frame();
     run_cycles(10);
@@ -778,6 +778,7 @@ module tb_cbd_link_ingress;
   initial begin
     longint unsigned taken_at_stop;
 
+    // A view of a run for the random phases
     view <= view_of(
         0, NOW_START, NOW_START + tick_t'(1_000_000), NOW_START + tick_t'(2_000_000), 1'b0
     );
