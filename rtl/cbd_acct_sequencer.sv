@@ -671,9 +671,9 @@ module cbd_acct_sequencer
     end
   end
 
-  // Now view. In the cycle after the start the first view is not out yet, so frame 0 is taken to run
-  // from FRAME_START for half the tick range, and the busy ticks of that cycle are not lost. From the stop cycle on the stop time
-  // ends the view, and every later tick is ahead of it.
+  // Now view. In the cycle after the start the first view is not out yet, so frame 0 is taken to
+  // run from FRAME_START for half the tick range, and the busy ticks of that cycle are not lost.
+  // From the stop cycle on the stop time ends the view, and every later tick is ahead of it.
   localparam tick_t HALF_RANGE = tick_t'(1) << (TICK_W - 1);
 
   always_ff @(posedge i_clk) begin
