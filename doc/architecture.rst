@@ -67,7 +67,8 @@ Units and data flow
 
 Shared pieces live in ``rtl/common``: the RAM wrappers (``cbd_ram_1r1w`` and ``cbd_ram_1p``, which map
 arrays over 4,096 bits to the ASAP7 macros when ``CBD_ASAP7_MACROS`` is defined), a FIFO, a skid buffer
-and the two-stage 56-bit time compare.
+and the two-stage 56-bit time compare. A read of ``cbd_ram_1p`` (``i_en`` with ``i_wr`` low) returns its
+data in the next cycle, and the data holds through writes and idle cycles until the next read.
 
 Time
 ----

@@ -261,16 +261,18 @@ FIFO budget
 
 While one link holds W, the healthy links must keep every word they send. A link that stops advancing
 holds W for up to ``LATENESS`` + ``SILENT_TIMEOUT`` + 8 cycles before it lags, and a link that goes quiet
-holds it for up to the same time before it is silent. Each link can keep 70 words (64 in its FIFO, 2 in
-the ingress and 4 in its leaf), and heartbeats take entries as singles do. The settings must keep the
-words a link sends in that time well below 70 at its highest rate, because a single that finds the FIFO
-full is lost as ``overflow``.
+holds it for up to the same time before it is silent. Each link can keep 72 words (64 in its FIFO, 3 in
+its ingress, 4 in its leaf and 1 in the merge tree), and heartbeats take entries as singles do. The ingress
+keeps one single in its holding register and two words in its output queue, and the link's queue in the
+first node of the tree holds at least one more. The settings must keep the words a link sends in that time
+well below 72 at its highest rate, because a single that finds the FIFO and the holding register full is
+lost as ``overflow``.
 
 As an example, take the rated 8 Mcps per link (0.0178 singles per cycle) with a heartbeat every 64 ticks
 (0.0156 per cycle), and healthy words that arrive at their own time, which is the worst case. The reset
 values (``LATENESS`` 1024, ``SILENT_TIMEOUT`` 256) hold W for at most 1288 cycles, in which a link sends
-22.9 singles and 20.1 heartbeats on average, 43 words in all. Filling the 70 entries then takes 50 singles,
-5.6 standard deviations above the mean, so the reset values meet the budget at the rated load. A longer
+22.9 singles and 20.1 heartbeats on average, 43 words in all. Filling the 72 entries then takes 52 singles,
+6.1 standard deviations above the mean, so the reset values meet the budget at the rated load. A longer
 timeout does not. With ``SILENT_TIMEOUT`` at 1024 a link sends 68.7 words on average and overflows in about
 one case in three, and at 4096 it sends 171.
 
@@ -495,7 +497,8 @@ Per-module counters
      - silent ticks (cycles the link is silent)
      - ticks
    * - 16
-     - qualified singles
+     - qualified singles (after the stop time, a ``range`` single up to the close point of the last
+       frame counts here when it qualifies, and one past the close point does not)
      - singles
    * - 17
      - prompts, accepted prompt pairs (once per module of the pair, once for a same-module pair)
@@ -702,7 +705,8 @@ That is 616 records per frame in the large build and 160 in the small build.
      - frame index
    * -
      - [91:76]
-     - number of records of this frame written, header and trailer included
+     - number of records of this frame handed to the DMA, header and trailer included (a later bus
+       error does not lower it)
 
 The frame record builder never waits for the host. When the frame ring or its buffer is full, that record
 and the rest of the frame's records are dropped, counted in ``FRAME_RECORDS_LOST``, and reported in the next
@@ -728,13 +732,14 @@ burst ready they take turns. Up to four bursts can be outstanding. ``WR_PTR`` ad
 its response returns OKAY, and responses return in order because every burst uses ID 0. Software may read
 slots up to ``WR_PTR`` and then write ``RD_PTR``.
 
-An error response (``bresp`` other than OKAY) stops the DMA. ``WR_PTR`` stays at the start of the failed
-burst, every record after it (in later bursts, buffered, or arriving while stopped) is dropped and counted
-under ``lost_bus`` in the frame that contains the local time, ``STATUS.DMA_ERROR`` and
-``IRQ_STATUS.DMA_ERROR`` are set, and the DMA waits until software writes ``COMMAND.DMA_ERROR_CLEAR``. It then
-continues at ``WR_PTR``. Frame records dropped this way count under ``lost_bus`` only,
-not in ``FRAME_RECORDS_LOST`` or a header. ``STATUS`` DMA idle reads 1 during the error once no burst is
-outstanding and no record is waiting.
+An error response (``bresp`` other than OKAY) stops the DMA. A burst can still be issued in the cycle after
+the error response, and ``WR_PTR`` does not cover it, so its records count under ``lost_bus`` too. ``WR_PTR``
+stays at the start of the failed burst, every record after it (in later bursts, buffered, or arriving while
+stopped) is dropped and counted under ``lost_bus`` in the frame that contains the local time,
+``STATUS.DMA_ERROR`` and ``IRQ_STATUS.DMA_ERROR`` are set, and the DMA waits until software writes
+``COMMAND.DMA_ERROR_CLEAR``. It then continues at ``WR_PTR``. Frame records dropped this way count under
+``lost_bus`` only, not in ``FRAME_RECORDS_LOST`` or a header. Records lost after the stop time are counted in
+no frame. ``STATUS`` DMA idle reads 1 during the error once no burst is outstanding and no record is waiting.
 
 Registers
 ---------
@@ -744,8 +749,10 @@ or above is unmapped. Bits outside a register's fields are ignored on write and 
 writes with ``wstrb`` other than all ones get SLVERR and change nothing. An unmapped address, a write to a
 read-only register, and each refused write below get SLVERR and change nothing. Refused writes include
 ``SILENT_TIMEOUT`` below 64, ``LM_SIZE`` or ``FR_SIZE`` from 1 to 15 (0 turns the ring off), and a
-``COMMAND`` write with more than one bit set. A ``COMMAND`` write with no bit set is accepted and does
-nothing.
+``COMMAND`` write with more than one of bits [2:0] set. A ``COMMAND`` write with none of them set is
+accepted and does nothing. Every record for a ring that is off is lost as for a full ring, under
+``lost_ring`` for list-mode records and in ``FRAME_RECORDS_LOST`` for frame records, whose frame is then
+not counted in ``FRAMES_WRITTEN``.
 
 The slave serves one access at a time. When a read and a write are both waiting, the read goes first, so a
 read accepted in the same cycle as a write returns the value before the write.
@@ -970,7 +977,8 @@ Every single taken before TREADY fell is counted exactly once, in one frame of t
 the stop time is counted as it would be during the run. A single at or after the stop time is counted
 ``range`` in the last frame, however far ahead it is. The merge releases those at or before the close
 point of the last frame (the stop time plus the close delay) to the sorter with that slot, and counts the
-later ones itself, without releasing them, before the last close marker. The last close marker is inserted only once
+later ones itself, without releasing them, before the last close marker. The released ones take part in
+windows as usual, and their pairs form records and count in the last frame. The last close marker is inserted only once
 every stream has ended. The merge and the link FIFOs are then empty, and a second start finds them as
 after reset.
 
@@ -1027,8 +1035,10 @@ Time base
 ~~~~~~~~~
 
 ``COMMAND.TIME_LOAD`` and ``i_time_sync`` load the local time base from ``TIME_SET`` while acquisition is
-stopped. ``TIME_LOAD`` while running or stopping gets SLVERR. A pulse on ``i_time_sync`` while running only
-compares: if the local time differs from ``TIME_SET`` at that cycle, ``IRQ_STATUS.SYNC_MISMATCH`` is set.
+stopped. ``TIME_LOAD`` while running or stopping gets SLVERR. A pulse on ``i_time_sync`` in cycle c while
+running or stopping loads nothing. It sets ``IRQ_STATUS.SYNC_MISMATCH`` if L(c + 1) differs from
+``TIME_SET``, which is the value a pulse while stopped would give L(c + 1). For example, a pulse with L(c)
+= ``TIME_SET`` - 1 reports no mismatch, and one with L(c) = ``TIME_SET`` reports one.
 The local time base counts up by one every cycle from reset, which clears it.
 
 Shadow settings and apply
