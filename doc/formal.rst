@@ -159,6 +159,14 @@ leaf latency of 12 plus 6, with the sorter ready, no arm, no stop and no silent 
 by induction what ``count`` checks to depth 20 (see Proofs by induction), and ``mark_reach`` covers the
 marked single leaving as a release and as a late event.
 
+The release check waits until W has been past the single for 16 cycles, so it is first checked in step 20,
+for a single taken behind W. A single taken at or ahead of W needs more. W moves only to the head of the
+tree, so it cannot pass such a single before the root has decided on it, and the check would first come
+near step 30, far beyond the time budget of ``make formal``. ``release_ahead`` instead checks the stronger
+rule that W passes such a single only once it is decided. That check sits in the cycle W passes, which is
+step 14 at the earliest. ``release_reach`` covers both checks: a single taken behind W and passed for 16
+cycles in step 20, and W passing a single taken ahead of it in step 14.
+
 To reach depth 20 within the budget, these tasks define ``CBD_NARROW_TIME``, which narrows the time
 base of ``cbd_pkg`` for them. The merge RTL is the same as in the block.
 
@@ -310,8 +318,10 @@ percent of a core each). The whole run took 2638 s of wall time and the 18 tasks
 time, so the 15-minute budget of ``make formal`` was not met in this run. The 13 tasks that were there
 before took 1673 s of processor time here against 954 s in the earlier run at a load near 30, with no
 change to what they check, so we put most of the difference down to the load. The five new tasks took
-79 s of processor time. A run on free cores was not measured. The last column gives the processor time
-of each reach task.
+79 s of processor time. A run on free cores was not measured. The two release tasks and
+``release_reach`` were timed on their own, one after another beside other jobs at a load average near
+13, and took 158 s of wall time and 148 s of processor time together. The last column gives the processor time of each reach
+task.
 
 .. list-table::
    :header-rows: 1
@@ -372,10 +382,17 @@ of each reach task.
      - no cover task
    * - merge ``release``
      - abc bmc3
-     - 20
-     - 51
-     - 10
-     - no cover task
+     - 24
+     - 19
+     - 19
+     - a single taken behind W and passed for 16 cycles at step 20, first check of the bound
+       (``release_reach``, btor btormc, depth 24, 24 s)
+   * - merge ``release_ahead``
+     - abc bmc3
+     - 15
+     - 114
+     - 105
+     - W passing a single taken ahead of it at step 14, its only checked step (``release_reach``)
    * - merge ``mark``
      - smtbmc bitwuzla
      - 1 (induction)
@@ -430,12 +447,12 @@ single of frame 1 lay 282 units before the close point with a 705-unit window.
    * - ``formal_sim_any_order``
      - in any order, so ``order`` and ``late`` are frequent
 
-Every proof property also runs as a concurrent assertion in a test of ``make test``. The induction
-invariants of the units are concurrent assertions in the modules themselves, so every test that
-contains one of these modules checks them, the top-level scenarios included. The wrapper checks of the
-two induction proofs are not simulated as such, because random stimulus cannot keep a crystal unique.
-Instead the ingress wrapper counts every single inside the ingress in simulation (``a_accounted``), which
-is the same property for all singles at once.
+Every proof property except the ``release_ahead`` rule also runs as a concurrent assertion in a test of
+``make test``. The induction invariants of the units are concurrent assertions in the modules themselves,
+so every test that contains one of these modules checks them, the top-level scenarios included. The
+wrapper checks of the two induction proofs are not simulated as such, because random stimulus cannot keep
+a crystal unique. Instead the ingress wrapper counts every single inside the ingress in simulation
+(``a_accounted``), which is the same property for all singles at once.
 
 .. list-table::
    :header-rows: 1
@@ -504,6 +521,9 @@ What is not proved
 - The merge at 56 bits. The merge tasks run on the narrowed time base described above, and the block's
   widths are only simulated (the ``merge`` unit test and the conservation tests).
 - The release bound with a silent link, an arm or a stop, which ``release`` rules out.
+- The release bound once the merge has filled. ``release`` checks it in steps 20 to 23 only and
+  ``release_ahead`` in step 14 only, so both check singles taken in the first cycles after the start,
+  while the queues of the merge are still nearly empty.
 - Anything beyond the depth of each bounded task. A bounded proof says nothing about longer traces,
   which only the simulation above reaches. ``ingress_mark`` and merge ``mark`` are the exceptions.
 - The one-for-one match of the ingress outputs (contents and order), the merge order and the release

@@ -503,9 +503,10 @@ module formal_cbd_merge
 
 `ifdef RELEASE_TASK
   // Once the published W is past the marked single, and its leaf has it, the root decides on
-  // it, as late, by cycle RELEASE_BOUND - OUT_LATENCY.
+  // it by cycle RELEASE_BOUND - OUT_LATENCY.
   logic               passed;
   logic [COUNT_W-1:0] passed_cycles_r = '0;
+  logic               mark_ahead_r = 1'b0;
 
   assign passed = mark_taken_r && time_before(mark_time_r, wmark);
 
@@ -518,8 +519,35 @@ module formal_cbd_merge
   end
 
   always @(posedge i_clk) begin
+    if (run && i_item_valid[0] && item_ready[0] && i_item[0].is_single &&
+        i_item[0].single.crystal == MARK) begin
+      mark_ahead_r <= !time_before(single_time(i_item[0].single), wmark);
+    end
+  end
+
+`ifndef RELEASE_AHEAD
+  always @(posedge i_clk) begin
     if (run && passed_cycles_r >= COUNT_W'(RELEASE_BOUND - OUT_LATENCY + 1)) begin
-      assert (decided_r[0] > mark_index_r);
+      a_release_bound : assert (decided_r[0] > mark_index_r);
+    end
+  end
+`else
+  // W moves only to the head of the tree, so it cannot pass a single taken at or ahead of it
+  // before the root has decided on that single. We check this stronger rule in the cycle W
+  // passes, since the bound itself would first be checked near step 30.
+  always @(posedge i_clk) begin
+    if (run && passed && mark_ahead_r) begin
+      a_decided_before_passed : assert (decided_r[0] > mark_index_r);
+    end
+  end
+`endif
+
+  // Both checks are reached within the depth
+  always @(posedge i_clk) begin
+    if (run) begin
+      c_bound_behind :
+      cover (passed_cycles_r >= COUNT_W'(RELEASE_BOUND - OUT_LATENCY + 1) && !mark_ahead_r);
+      c_passed_ahead : cover (passed && mark_ahead_r);
     end
   end
 `endif
