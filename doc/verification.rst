@@ -11,8 +11,8 @@ One test runs in four steps. A scenario (``dv/tests/cases/<name>.scn``) is a sho
 ``dv/model/gen_stim.py`` expands it into a stimulus file (``build/top/<name>.stim``) of register accesses,
 directed link words, background traffic spans, reset and sync pulses. The testbench ``dv/top/tb_cbd_top.sv``
 reads the stimulus, draws the background traffic in its detector models, drives the block and writes two
-files. ``build/top/<name>.out`` holds the refused words, the register responses, every record the host
-model found in the two rings, the bus monitor's DMA stall count and the decision latency.
+files. ``build/top/<name>.out`` holds the refused words, the TREADY edges of every link, the register
+responses, every record the host model found in the two rings, the bus monitor's DMA stall count and the decision latency.
 ``build/top/<name>.sent.stim`` is the stimulus again with every word the block took, at the cycle of its
 handshake, in place of the directed words and traffic spans. ``dv/model/check.py`` then runs
 ``dv/model/cbd_model.py`` on the sent stimulus and compares. The test passes only when the testbench
@@ -500,16 +500,30 @@ behind is late by the low estimate, and one taken 1050 ticks behind is ambiguous
 below). The same estimates give the window in which each frame closes and opens, the clearing of the armed
 bit and the watermark registers.
 
-Silent and DMA stall ticks are not bracketed. The model files the tick of cycle c under the local time of that cycle and
-counts silent ticks from the cycles that took words restarting the silence timer: a link is silent from the
-cycle after it has waited ``SILENT_TIMEOUT`` cycles through the cycle that takes the next such word, and
-from a disable through its next such word. With ``SILENT_TIMEOUT`` 1024 and words at cycles 5000 and
-9000, cycles 6025 to 9000 are silent (2976 ticks). Only three inputs to that count are known to a bracket,
-the first cycle of a run, the effect of a ``LINK_ENABLE`` write and the local time after a
-``COMMAND.TIME_LOAD``, so only a silence that starts at the start of a run, a disable, or a frame edge in
-a run after a time load widens the expected range. DMA stall ticks are counted the same way from the
-testbench's ``dma_stall`` lines. The stop time, and so the end of the last frame, is taken from the length
-of the truncated frame before its ticks are counted.
+Silent and DMA stall ticks are not bracketed. The model files the tick of cycle c under the local time
+of that cycle and counts silent ticks from the cycles that took words restarting the silence timer. A link
+is silent from the cycle after it has waited ``SILENT_TIMEOUT`` cycles through the cycle that takes the
+next such word, and from a disable through its next such word. With ``SILENT_TIMEOUT`` 1024 and words at
+cycles 5000 and 9000, cycles 6025 to 9000 are silent (2976 ticks). DMA stall ticks are counted the same
+way from the testbench's ``dma_stall`` lines.
+
+The other inputs of the count come from the TREADY edges that the testbench records on every link, never
+from a write bracket. The first cycle of a run is the cycle in which TREADY of the enabled links rises
+after the start write, and it is the reference cycle of a link that has taken no word yet. A
+``LINK_ENABLE`` write that clears a link's bit makes the link silent from the cycle its TREADY falls, and
+one that sets it again ends the disable in the cycle TREADY rises. A fall followed by a rise in the next
+cycle is the ingress closing the port for a held drop and is not taken for a disable. The stop cycle is
+the cycle in which TREADY of the enabled links falls after the stop write. Its local time is the stop time,
+which is the end of the truncated frame as found, so the stop also gives the local time of every cycle
+of the run. That is how a run after a ``COMMAND.TIME_LOAD``, whose own effect no port shows, is counted
+to the tick. In a run without a time load the two must agree exactly, and otherwise within the write
+bracket. An edge that is missing where the model needs one is reported as an error.
+
+A silent tick counter that the model still leaves as a range fails the test, with one exception. A tick
+counts only while its frame is open, and a frame opens and closes when W passes its edges, which no port
+shows. When W trails local time by more than a frame, as in ``lateness_long``, frame k opens after local
+time has entered it, and the count of a link that is silent then is left open between the two
+estimates of W. The log gives the counters decided to the tick and those left open this way.
 
 The directives of the stop, reset and long-frame scenarios work as follows. ``run_total`` requires items
 0 to 10 over every frame of a run to equal the singles that the link ports took in that run, counted
@@ -551,14 +565,17 @@ than the usual 600 s.
    * - ``busy_exact``
      - The scenario carries ``expect busy_exact``, so every FIFO-full and sorter stall counter must be
        decided to the tick. The testbench takes this directive out of the sent stimulus
+   * - ``tready <cycle> <link> <level>``, ``tready_edges <count>``
+     - The first cycle of each level of TREADY on a link, from low at cycle 0, and the number of such
+       lines. A missing count or a count that does not match the lines fails the test
 
 The ``dma_stall`` lines must cover exactly the cycles of the bus monitor's ``dma_stall_ticks`` total, and a
 run with no stall has none. Without an ``axil_accept`` or ``reset_outstanding`` line the directive that
 needs it fails.
 
 In three places the model takes the block's behaviour as given and checks everything that follows from it.
-A word is taken in the cycle the testbench saw its handshake, and since TREADY rises one cycle after the
-start takes effect, the first word taken in a run also bounds when frames 0 and 1 opened. The stop
+A word is taken in the cycle the testbench saw its handshake, and the first cycle of a run, from which
+frames 0 and 1 count their ticks, is the cycle the testbench saw TREADY rise. The stop
 time is read from the length of the truncated frame and must lie within the bracket of the stop write, and
 the decay factor of that frame is checked for the length found. When a link took a word in the cycle
 before and has its next word refused from a cycle inside the bracket, that cycle is the first with TREADY
@@ -607,7 +624,8 @@ What is checked
        ticks. Zero in the model, except in ``overflow``, where they must also lie between the fill of
        the FIFO and the unblocking word plus 128 cycles
    * - Silent ticks
-     - Exact, except for the three brackets above
+     - Exact, with the run start, the enable changes and the stop taken from the TREADY edges. Open only
+       where W opens or closes the frame while the link is silent
    * - Sorter stall ticks
      - Equal per frame to the testbench's own count of refused offers, filed like DMA stall ticks
    * - DMA stall ticks
@@ -789,7 +807,8 @@ pair and heartbeat, ``range``, frame boundaries and the binding of frame setting
 every setting, start and stop, truncated frames, pair and frame record formats, the decay factor and the
 corrected values.
 
-The silent, DMA stall and ASIC dead ticks are checked exactly as described above, and so are the lagging
+The silent, DMA stall and ASIC dead ticks are checked exactly as described above (silent ticks with the
+one exception given there), and so are the lagging
 rule and the count of singles at a stop, in which every single at or after the stop time is ``range`` in
 the last frame and those past its close point never reach the sorter.
 

@@ -1005,8 +1005,6 @@ class Ingress:
         self.errors = []
         self.episode_singles = defaultdict(list)
         self.episode_kept = {}
-        # TREADY rises one cycle after the start takes effect, so the first word taken dates it
-        self.first_taken = min((cycle for cycle, _, _ in words), default=None)
         epoch = {}
         previous = {}
         for cycle, link, value in words:
@@ -1567,6 +1565,8 @@ class RunResult:
     pairs: list
     late: list
     stream: list
+    ready: tuple = None
+    stop_cycle: int = None
 
 
 class Model:
@@ -1578,9 +1578,14 @@ class Model:
     leaves truly open are listed in errors, so the scenario gets fixed instead of the check.
     """
 
-    def __init__(self, stim, refused=(), responses=None, capacity=None, full_at=None):
+    def __init__(self, stim, refused=(), responses=None, capacity=None, full_at=None,
+                 tready=None):
         self.stim = stim
         self.full_at = full_at
+        self.tready = defaultdict(list)
+        for cycle, link, level in sorted(tready or ()):
+            self.tready[link].append((cycle, level))
+        self.tready_seen = tready is not None
         self.refused = set(refused)
         self.capacity = FIFO_DEPTH if capacity is None else capacity
         self.errors = []
@@ -1661,6 +1666,8 @@ class Model:
             stream = [single for single in stream if single.time < close_low]
         sorter = Sorter(stream, sets, self.stim.window_depth, self.stim.delay_depth)
         result.pairs = sorter.pairs
+        result.ready = self._run_ready(run)
+        result.stop_cycle = self._stop_cycle(run)
         frames = self._frames(result)
         result.frames = frames
         counts = defaultdict(lambda: [0, 0])
@@ -1885,10 +1892,8 @@ class Model:
                 frame.closed = (watermark.first_above(units, "high", run.start),
                                 watermark.first_above(units, "low", run.start) + PIPE)
             if index < 2:
-                opened = run.start + WRITE_EFFECT
-                if result.ingress.first_taken is not None:
-                    opened = max(run.start, min(opened, result.ingress.first_taken - 1))
-                frame.opened = (run.start, opened)
+                # Ticks count from the first cycle of the run, when TREADY rises
+                frame.opened = result.ready
             else:
                 before = frames[index - 2].closed
                 frame.opened = (before[0], min(POS_INF, before[1] + FRAME_DRAIN))
@@ -1936,52 +1941,142 @@ class Model:
                 if high:
                     add(frame.index, link, ITEM["silent"], low, high)
 
-    def frame_cycles(self, result, frame, end_tick=None):
+    def frame_cycles(self, result, frame, end_tick=None, offset=None):
         """Cycles whose ticks a frame can count, as (surely, possibly) half-open spans.
 
         The frame takes the cycles whose local time lies in it while it is open. The end of a
-        truncated frame is the stop time, known from its length once the frame is seen.
+        truncated frame is the stop time, known from its length once the frame is seen. After a
+        TIME_LOAD the local time is only bracketed, unless the offset of local time to the cycle
+        count is given (see run_offset).
         """
         run = result.run
         finish = frame.start + frame.length[1]
         shortest = frame.start + frame.length[0]
         if end_tick is not None:
             finish = shortest = end_tick
-        slack = 0 if self.control.local_exact(run.start) else WRITE_EFFECT
-        first, last = frame.start - run.offset, shortest - run.offset
+        slack = 0 if offset is not None or self.control.local_exact(run.start) else WRITE_EFFECT
+        offset = run.offset if offset is None else offset
+        first, last = frame.start - offset, shortest - offset
         sure = (max(first + slack, frame.opened[1]), min(last - slack, frame.closed[0]))
-        first, last = frame.start - run.offset, finish - run.offset
+        first, last = frame.start - offset, finish - offset
         possible = (max(first - slack, frame.opened[0]), min(last + slack, frame.closed[1]))
         return sure, possible
 
-    def busy_count(self, result, frame, sure, possible, end_tick=None):
+    def busy_count(self, result, frame, sure, possible, end_tick=None, offset=None):
         """Busy ticks of a frame from sure and possible cycle spans, as (low, high)."""
-        window_sure, window_possible = self.frame_cycles(result, frame, end_tick)
+        window_sure, window_possible = self.frame_cycles(result, frame, end_tick, offset)
         return covered(sure, window_sure), covered(possible, window_possible)
+
+    @staticmethod
+    def run_offset(result, end_tick):
+        """Local time minus cycle count in a run, from the stop time (the end of the truncated
+        frame as found) and the stop cycle seen at the ports, or None."""
+        if result.stop_cycle is None or end_tick is None:
+            return None
+        return end_tick - result.stop_cycle
+
+    def _edges(self, link, first, last, level):
+        """Cycles from first to last in which TREADY of a link went to this level."""
+        edges = self.tready.get(link, [])
+        position = bisect.bisect_left(edges, (first, -1))
+        found = []
+        while position < len(edges) and edges[position][0] <= last:
+            if edges[position][1] == level:
+                found.append(edges[position][0])
+            position += 1
+        return found
+
+    def _run_ready(self, run):
+        """The first cycle of a run, in which TREADY of the enabled links rises, as (early, late).
+
+        The testbench records every TREADY edge. Where no edge dates the start, the start write
+        bracket is kept and the case is reported, because the silent ticks then are not exact.
+        """
+        bracket = (run.start + 1, run.start + WRITE_EFFECT + 1)
+        enabled = [link for link in range(run.links)
+                   if run.timeline_value(run.link_enable, run.start) >> link & 1]
+        rises = [self._edges(link, *bracket, 1)[:1] for link in enabled]
+        cycles = {found[0] for found in rises if found}
+        if enabled and len(cycles) == 1 and all(rises):
+            cycle = cycles.pop()
+            return (cycle, cycle)
+        if not self.tready_seen:
+            self.errors.append("no TREADY edges recorded, so the first cycle of a run is unknown")
+        else:
+            self.errors.append(f"start at {run.start}: TREADY of the enabled links did not rise "
+                               "together within the write bracket")
+        return bracket
+
+    def _stop_cycle(self, run):
+        """The stop cycle, the first in which the stop holds TREADY of the enabled links low, or
+        None when no edge shows it."""
+        if run.stop is None or run.ended_by_reset:
+            return None
+        enabled = [link for link in range(run.links)
+                   if run.timeline_value(run.link_enable, run.stop) >> link & 1]
+        falls = set()
+        for link in enabled:
+            rises = self._edges(link, run.stop, run.stop + WRITE_EFFECT + 2, 1)
+            found = [fall for fall in self._edges(link, run.stop, run.stop + WRITE_EFFECT + 1, 0)
+                     if fall + 1 not in rises]
+            falls.add(found[0] if found else None)
+        return falls.pop() if len(falls) == 1 else None
+
+    def _enable_changes(self, result, link):
+        """Cycles in which a LINK_ENABLE write changed the link's TREADY, as (early, late, enabled).
+
+        A disable drops TREADY and an enable raises it, each within the write bracket. The edge
+        that stays is taken, because a running port can also close for a single cycle.
+        """
+        run = result.run
+        enabled = bool(run.timeline_value(run.link_enable, run.start) >> link & 1)
+        changes = [(*result.ready, enabled)]
+        finish = run.stop if run.stop is not None else (run.end if run.end is not None
+                                                        else self._segment_end(run))
+        for when, mask in run.link_enable[1:]:
+            write = when - WRITE_NOMINAL
+            value = bool(mask >> link & 1)
+            if write <= run.start or write >= finish or value == changes[-1][2]:
+                continue
+            last = write + WRITE_EFFECT + 1
+            if value:
+                found = self._edges(link, write, last, 1)[:1]
+            else:
+                falls = self._edges(link, write, last, 0)
+                rises = self._edges(link, write, last + 1, 1)
+                found = [fall for fall in falls if not any(rise == fall + 1 for rise in rises)]
+                found = found[-1:]
+            if found:
+                changes.append((found[0], found[0], value))
+            elif last >= finish:
+                # The stop closed the port first, and no tick counts after it
+                changes.append((finish, finish, value))
+            else:
+                self.errors.append(f"LINK_ENABLE write at {write}: no TREADY edge on link {link} "
+                                   "within the write bracket")
+                changes.append((write, last, value))
+        return changes
 
     def _silent_cycles(self, result, link):
         """Silent cycles of a link as half-open spans, surely silent and possibly silent.
 
         A cycle is silent more than SILENT_TIMEOUT cycles after the last cycle that took a word
-        restarting the timer, through the cycle that takes the next one, and from a disable until
-        the next such word. Only the first cycle of the run and LINK_ENABLE writes are bracketed.
+        restarting the timer, or after the first cycle of the run, through the cycle that takes the
+        next one, and from a disable until the next such word. The run start and the enable changes
+        are taken from the TREADY edges, so both spans are the same unless an edge was missing.
         """
         run, ingress = result.run, result.ingress
         taken = ingress.accepted.get(link, [])
         end = self._segment_end(run) + 1
         sure, possible = [], []
-        references = [(run.start, run.start + WRITE_EFFECT)]
+        references = [result.ready]
         references += [(cycle, cycle) for cycle in taken]
         revivals = taken + [end]
         for (early, late), revival in zip(references, revivals):
             timeout = run.timeline_value(run.silent_timeout, late)
             possible.append((early + timeout + 1, revival + 1))
             sure.append((late + timeout + 1, revival + 1))
-        enabled = bool(run.timeline_value(run.link_enable, run.start) >> link & 1)
-        changes = [(run.start, run.start + WRITE_EFFECT, enabled)]
-        for when, mask in run.link_enable[1:]:
-            effect = when - WRITE_NOMINAL
-            changes.append((effect, effect + WRITE_EFFECT, bool(mask >> link & 1)))
+        changes = self._enable_changes(result, link)
         for (early, late, value), following in zip(changes, changes[1:] + [(end, end, True)]):
             if value:
                 continue
@@ -2021,11 +2116,12 @@ class Model:
     def result_of(self, frame):
         return next(result for result in self.results if result.run.number == frame.run)
 
-    def silent_ticks(self, frame, link, end_tick):
-        """Silent ticks of a truncated frame once its stop time is known."""
+    def silent_ticks(self, frame, link, end_tick=None, offset=None):
+        """Silent ticks of a frame, once the stop time and the local time offset of its run are
+        known where they are."""
         result = self.result_of(frame)
         sure, possible = result.silent[link]
-        return self.busy_count(result, frame, sure, possible, end_tick)
+        return self.busy_count(result, frame, sure, possible, end_tick, offset)
 
     def pairs(self):
         """(record, frame, required) for every accepted pair."""

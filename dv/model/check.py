@@ -46,6 +46,8 @@ class Observed:
         self.decided = []
         self.latency_max = None
         self.cycles = None
+        self.tready = []
+        self.tready_edges = None
         self.problems = []
         for number, line in enumerate(text.splitlines(), 1):
             words = line.split("#", 1)[0].split()
@@ -55,6 +57,11 @@ class Observed:
                 self._parse(words)
             except (ValueError, IndexError):
                 self.problems.append(f".out line {number} not understood: '{line}'")
+        if self.tready_edges is None:
+            self.problems.append("no tready_edges line, so the TREADY edges are unknown")
+        elif self.tready_edges != len(self.tready):
+            self.problems.append(f"{len(self.tready)} tready lines, tready_edges says "
+                                 f"{self.tready_edges}")
 
     def _parse(self, words):
         key = words[0]
@@ -121,6 +128,10 @@ class Observed:
             self.latency_max = number(words[1])
         elif key == "cycles":
             self.cycles = number(words[1])
+        elif key == "tready":
+            self.tready.append((number(words[1]), number(words[2]), number(words[3])))
+        elif key == "tready_edges":
+            self.tready_edges = number(words[1])
         else:
             raise ValueError(key)
 
@@ -139,6 +150,9 @@ class Checker:
         self.short_frames = stim.frame_loss or stim.bus_frame_loss
         self.info = []
         self.busy_compared = Counter()
+        self.silent_exact = 0
+        self.silent_open = 0
+        self.offsets = {}
         self.busy_total = Counter()
         self.matched = self._match_registers()
         responses = {index: entry[4] for index, entry in self.matched.items()}
@@ -149,9 +163,12 @@ class Checker:
         if stim.episodes and full_at is None:
             capacity = self._fit_capacity(refused, responses)
         self.model = cbd_model.Model(stim, refused=refused, responses=responses, capacity=capacity,
-                                     full_at=full_at)
+                                     full_at=full_at, tready=self._tready())
         self.failures += [f"model: {error}" for error in self.model.errors]
         self.info += [f"model note: {note}" for note in dict.fromkeys(self.model.notes)]
+
+    def _tready(self):
+        return self.observed.tready if self.observed.tready_edges is not None else None
 
     # Register accesses
 
@@ -342,7 +359,8 @@ class Checker:
                         dropped.add(single.cycle)
             return dropped
 
-        model = cbd_model.Model(self.stim, refused=refused, responses=responses, capacity=None)
+        model = cbd_model.Model(self.stim, refused=refused, responses=responses, capacity=None,
+                                tready=self._tready())
         observed = self._observed_frames()
         bursts = [(episode.link, held) for result in model.results
                   for number, episode in enumerate(self.stim.episodes)
@@ -382,7 +400,8 @@ class Checker:
 
     def _fit_capacity(self, refused, responses):
         """Fit the storage behind a blocked link FIFO from the first burst (see the test plan)."""
-        model = cbd_model.Model(self.stim, refused=refused, responses=responses, capacity=None)
+        model = cbd_model.Model(self.stim, refused=refused, responses=responses, capacity=None,
+                                tready=self._tready())
         observed = self._observed_frames()
         for result in model.results:
             for number, episode in enumerate(self.stim.episodes):
@@ -448,13 +467,42 @@ class Checker:
                     self.failures.append(f"frame {skipped.index} of run {skipped.run} is missing")
             position = found + 1
             self.frame_pairs.append((expected[found], records))
-            self._compare_frame(expected[found], records)
         for frame in expected[position:]:
             if frame.required and not self.short_frames:
                 self.failures.append(f"frame {frame.index} of run {frame.run} is missing")
-        self.info.append(f"frames compared {len(self.frame_pairs)} of {len(expected)} modelled")
+        self.offsets = self._run_offsets()
+        for frame, records in self.frame_pairs:
+            self._compare_frame(frame, records)
+        self.info.append(f"frames compared {len(self.frame_pairs)} of {len(expected)} modelled, "
+                         f"{self.silent_exact} silent tick counters decided to the tick, "
+                         f"{self.silent_open} left open by when W opens or closes the frame")
         if self.stim.frame_loss:
             self._check_frame_loss(expected)
+
+    def _run_offsets(self):
+        """Local time minus cycle count of every run whose stop the ports and its truncated frame
+        show. It must agree with the model's local time, exactly unless a TIME_LOAD left that
+        bracketed, and then it decides the busy ticks of the run's frames."""
+        offsets = {}
+        for frame, records in self.frame_pairs:
+            if not frame.truncated or len(records) < 2 or records[1] >> 124 != cbd_model.REC_TIMES:
+                continue
+            length = bits_of(records[1], 39, 0)
+            if length == 0:
+                continue
+            result = self.model.result_of(frame)
+            offset = self.model.run_offset(result, frame.start + length)
+            if offset is None:
+                continue
+            run = result.run
+            slack = 0 if self.model.control.local_exact(run.start) else cbd_model.WRITE_EFFECT
+            if abs(offset - run.offset) > slack:
+                self.failures.append(f"run {frame.run}: stop time {frame.start + length} from the "
+                                     f"truncated frame, local time {result.stop_cycle + run.offset} "
+                                     f"in the stop cycle {result.stop_cycle} seen at the ports")
+                continue
+            offsets[frame.run] = offset
+        return offsets
 
     def _check_frame_loss(self, expected):
         """Each header reports the frame records lost since the previous header was written, and
@@ -553,12 +601,25 @@ class Checker:
         raw = bits_of(value, 39, 0)
         corrected = bits_of(value, 111, 40)
         bounds = frame.counters.get((module, item))
-        if item == cbd_model.ITEM["silent"] and self.end_tick is not None:
-            bounds = self.model.silent_ticks(frame, module, self.end_tick)
+        if item == cbd_model.ITEM["silent"]:
+            bounds = self.model.silent_ticks(frame, module, self.end_tick,
+                                             self.offsets.get(frame.run))
         if bounds is not None and not bounds[0] <= raw <= bounds[1]:
             span = f"{bounds[0]}" if bounds[0] == bounds[1] else f"{bounds[0]} to {bounds[1]}"
             label = cbd_model.OUTCOMES[item] if item < len(cbd_model.OUTCOMES) else item
             self.failures.append(f"{what} ({label}): {raw}, expected {span}")
+        elif item == cbd_model.ITEM["silent"] and bounds is not None and bounds[0] != bounds[1]:
+            # A frame that opens or closes while the link is silent leaves its count to W, which
+            # no port shows. Local time after a TIME_LOAD is only known once the stop is seen.
+            run = self.model.result_of(frame).run
+            if self.offsets.get(frame.run) is None and not self.model.control.local_exact(run.start):
+                self.failures.append(f"{what} (silent ticks): {raw}, and the model's {bounds[0]} "
+                                     f"to {bounds[1]} is not decided to the tick, because no stop "
+                                     "shows the local time after TIME_LOAD")
+            else:
+                self.silent_open += 1
+        elif item == cbd_model.ITEM["silent"] and bounds is not None:
+            self.silent_exact += 1
         if item == cbd_model.ITEM["fifo_full"]:
             self._compare_busy(frame, raw, self.observed.full_spans.get(module, []),
                                f"{what} (FIFO-full ticks)", "fifo_full")
@@ -577,7 +638,8 @@ class Checker:
             # Stall cycles as the bus monitor saw them, filed by the local time of each cycle
             spans = [(first, last + 1) for first, last in self.observed.dma_spans]
             result = self.model.result_of(frame)
-            bounds = self.model.busy_count(result, frame, spans, spans, self.end_tick)
+            bounds = self.model.busy_count(result, frame, spans, spans, self.end_tick,
+                                           self.offsets.get(frame.run))
         raw = bits_of(value, 39, 0)
         if bounds is not None and not bounds[0] <= raw <= bounds[1]:
             self.failures.append(f"{what}: {raw}, expected {bounds[0]} to {bounds[1]}")
@@ -590,7 +652,8 @@ class Checker:
             return
         cycles = [(first, last + 1) for first, last in spans]
         result = self.model.result_of(frame)
-        low, high = self.model.busy_count(result, frame, cycles, cycles, self.end_tick)
+        low, high = self.model.busy_count(result, frame, cycles, cycles, self.end_tick,
+                                          self.offsets.get(frame.run))
         self.busy_total[kind] += raw
         if low == high:
             self.busy_compared[kind] += 1

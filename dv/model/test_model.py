@@ -161,7 +161,7 @@ class Extension(unittest.TestCase):
         near = (1 << 40) - 5
         words = [(200, 0, 2 << 62 | 100 * 128), (300, 0, 2 << 62 | 50 * 128),
                  (400, 1, 2 << 62 | near), (500, 2, 3 << 62), (600, 3, 1 << 62 | 7)]
-        model = cbd_model.Model(self.stim(words))
+        model = model_of(self.stim(words))
         ingress = model.results[0].ingress
         self.assertEqual(ingress.bounds[0], [(200, 100 * 128)])
         self.assertEqual(ingress.bounds[1], [(400, -5)])
@@ -177,6 +177,30 @@ def run_stim(words, extra=(), end=30000):
     return cbd_model.Stimulus("\n".join(lines), "busy")
 
 
+def nominal_tready(stim):
+    """TREADY edges a testbench would record if every write took effect WRITE_NOMINAL cycles on."""
+    control = cbd_model.Control(stim)
+    control.process()
+    edges = []
+    for run in control.runs:
+        mask = run.timeline_value(run.link_enable, run.start)
+        edges += [(run.start + cbd_model.WRITE_NOMINAL + 1, link, 1) for link in range(stim.links)
+                  if mask >> link & 1]
+        for when, new in run.link_enable[1:]:
+            if when > run.start + cbd_model.WRITE_NOMINAL:
+                edges += [(when, link, new >> link & 1) for link in range(stim.links)
+                          if (new ^ mask) >> link & 1]
+                mask = new
+        if run.stop is not None:
+            edges += [(run.stop + cbd_model.WRITE_NOMINAL, link, 0) for link in range(stim.links)
+                      if mask >> link & 1]
+    return sorted(edges)
+
+
+def model_of(stim):
+    return cbd_model.Model(stim, tready=nominal_tready(stim))
+
+
 def heartbeat(cycle, lag=100, time=None):
     return 2 << 62 | ((cycle - lag) * 128 if time is None else time * 128)
 
@@ -186,7 +210,7 @@ class SilentTicks(unittest.TestCase):
         # Words that restart the timer at 5000 and 9000: silent 6025 to 9000, the take included
         words = [(5000, 0, heartbeat(5000)), (9000, 0, heartbeat(9000))]
         words += [(cycle, 1, heartbeat(cycle)) for cycle in range(1000, 29000, 500)]
-        model = cbd_model.Model(run_stim(words))
+        model = model_of(run_stim(words))
         frame = model.results[0].frames[0]
         # From the frame start (the start's own silence begins before it), then 2976, then the rest
         self.assertEqual(frame.counters[(0, cbd_model.ITEM["silent"])],
@@ -197,11 +221,12 @@ class SilentTicks(unittest.TestCase):
         words = [(cycle, 1, heartbeat(cycle)) for cycle in range(1000, 29000, 500)]
         words += [(cycle, 2, heartbeat(cycle)) for cycle in range(1000, 29000, 500)]
         extra = ["reg 8000 W 48 251", "reg 8900 W 48 255"]
-        model = cbd_model.Model(run_stim(words, extra))
-        low, high = model.results[0].frames[0].counters[(2, cbd_model.ITEM["silent"])]
-        # Silent from the disabling write's effect through the take of the word at 9000
-        self.assertEqual(high - low, cbd_model.WRITE_EFFECT)
-        self.assertEqual(high, 9001 - 8000)
+        model = model_of(run_stim(words, extra))
+        # Silent from the TREADY fall after the disabling write through the take of the word at
+        # 9000
+        fall = 8000 + cbd_model.WRITE_NOMINAL
+        self.assertEqual(model.results[0].frames[0].counters[(2, cbd_model.ITEM["silent"])],
+                         (9001 - fall, 9001 - fall))
 
 
 class Lagging(unittest.TestCase):
@@ -211,14 +236,14 @@ class Lagging(unittest.TestCase):
         words = [(cycle, 1, heartbeat(cycle, time=3000)) for cycle in range(3100, 12000, 500)]
         words += [(12500, 1, heartbeat(12500))]
         words += [(cycle, 0, heartbeat(cycle)) for cycle in range(1000, 29000, 300)]
-        model = cbd_model.Model(run_stim(words))
+        model = model_of(run_stim(words))
         self.assertEqual(model.results[0].ingress.lagging, {1: [(5049, 12500)]})
 
     def test_late_singles_while_lagging(self):
         words = [(cycle, 1, heartbeat(cycle, time=3000)) for cycle in range(3100, 12000, 500)]
         words += [(9050, 1, 511 << 40 | 3000 * 128)]
         words += [(cycle, 0, heartbeat(cycle)) for cycle in range(1000, 29000, 50)]
-        model = cbd_model.Model(run_stim(words))
+        model = model_of(run_stim(words))
         self.assertEqual(model.errors, [])
         self.assertEqual([single.link for single in model.results[0].late], [1])
 
@@ -236,7 +261,7 @@ class Revival(unittest.TestCase):
                   (15621, 2, 511 << 40 | (15621 - 1050) * 128)]
         extra = ["reg 8000 W 48 251", "reg 9600 W 48 255", "reg 14000 W 48 251",
                  "reg 15600 W 48 255"]
-        model = cbd_model.Model(run_stim(words, extra))
+        model = model_of(run_stim(words, extra))
         self.assertEqual([single.cycle for single in model.results[0].late], [15620])
         self.assertEqual(model.errors, ["single on link 2 at cycle 15621 may or may not be late"])
 
@@ -248,7 +273,7 @@ class Stop(unittest.TestCase):
                  for link in range(8)]
         words += [(19990, 2, 511 << 40 | (19990 + 60) * 128),
                   (19995, 3, 511 << 40 | (19995 + 700) * 128)]
-        model = cbd_model.Model(run_stim(words, ["reg 20000 W 16 0"], end=40000))
+        model = model_of(run_stim(words, ["reg 20000 W 16 0"], end=40000))
         self.assertEqual(model.errors, [])
         frame = model.results[0].frames[-1]
         self.assertTrue(frame.truncated)
@@ -266,7 +291,7 @@ class Stop(unittest.TestCase):
         words += [(19990, 4, 511 << 40 | (19990 + 70) * 128),
                   (19995, 4, 511 << 40 | (19995 + 30) * 128),
                   (19996, 5, 2 << 62 | 9 << 40 | 22010 * 128)]
-        model = cbd_model.Model(run_stim(words, ["reg 20000 W 16 0"], end=40000))
+        model = model_of(run_stim(words, ["reg 20000 W 16 0"], end=40000))
         self.assertEqual(model.errors, [])
         frame = model.results[0].frames[-1]
         self.assertEqual(frame.counters[(4, cbd_model.ITEM["range"])], (2, 2))
@@ -279,7 +304,7 @@ class EpochOnly(unittest.TestCase):
         # Link 3 sends only epoch words, so it is silent from the timeout after the start on
         words = [(cycle, 3, 1 << 62) for cycle in range(200, 29000, 256)]
         words += [(cycle, 0, heartbeat(cycle)) for cycle in range(1000, 29000, 300)]
-        model = cbd_model.Model(run_stim(words))
+        model = model_of(run_stim(words))
         self.assertEqual(model.results[0].ingress.accepted.get(3, []), [])
         frame = model.results[0].frames[0]
         self.assertEqual(frame.counters[(3, cbd_model.ITEM["silent"])], (20000, 20000))
@@ -288,13 +313,13 @@ class EpochOnly(unittest.TestCase):
 class Ports(unittest.TestCase):
     def test_no_word_taken_in_or_right_after_reset(self):
         stim = run_stim([], ["reset 10000 16"])
-        control = cbd_model.Model(stim).control
+        control = model_of(stim).control
         self.assertEqual([control.port_state(cycle, 0) for cycle in (9999, 10000, 10015, 10016)],
                          [True, False, False, False])
 
     def test_dma_stall_by_local_time(self):
         words = [(cycle, 0, heartbeat(cycle)) for cycle in range(1000, 29000, 64)]
-        model = cbd_model.Model(run_stim(words))
+        model = model_of(run_stim(words))
         result = model.results[0]
         frames = result.frames
         spans = [(21990, 22010)]
@@ -347,11 +372,17 @@ def ideal_out(stim, model):
     # No ring is set up, so the block writes no burst and never raises o_irq
     lines += ["dma_stall_ticks 0", "dma_bursts 0", "irq_falls 0", "latency_max 0",
               f"cycles {stim.end}"]
+    edges = nominal_tready(stim)
+    lines += [f"tready {cycle} {link} {level}" for cycle, link, level in edges]
+    lines.append(f"tready_edges {len(edges)}")
     return "\n".join(lines) + "\n"
 
 
 def ideal_frame(stim, frame):
+    # A truncated frame ends at the stop cycle that nominal_tready gives
     length = frame.length[0]
+    if frame.truncated and frame.length[1] > length:
+        length += cbd_model.WRITE_NOMINAL
     mant, exponent = ideal_factor(frame.factor(length))
     records = [cbd_model.REC_HEADER << 124 | int(frame.truncated) << 84 | frame.index << 52
                | frame.start & cbd_model.TICK_MASK,
@@ -389,7 +420,7 @@ class RoundTrip(unittest.TestCase):
 
     def test_ideal_output_passes_and_a_flaw_fails(self):
         stim = self.stim()
-        model = cbd_model.Model(stim)
+        model = model_of(stim)
         self.assertEqual(model.errors, [])
         text = ideal_out(stim, model)
         checker = check.Checker(stim, check.Observed(text))
@@ -409,7 +440,7 @@ class Bursts(unittest.TestCase):
         stim = cbd_model.Stimulus("\n".join([
             "build small", "reg 10 W 256 65536", "reg 30 W 264 64", "reg 50 W 60 40",
             "end 3000"]), "bursts")
-        model = cbd_model.Model(stim)
+        model = model_of(stim)
         records = [1 << 124 | index for index in range(3)]
         lines = []
         for access in stim.accesses:
@@ -421,7 +452,7 @@ class Bursts(unittest.TestCase):
         lines.append(f"burst {issue} {issue} 0x{address:x} {beats} {issue + 4} {issue + 9} 0")
         lines += [f"beat 0x{record:032x}" for record in records[:beats]]
         lines += ["dma_stall_ticks 0", "dma_bursts 1", "irq_falls 0", "latency_max 0",
-                  "cycles 3000"]
+                  "cycles 3000", "tready_edges 0"]
         checker = check.Checker(stim, check.Observed("\n".join(lines) + "\n"))
         self.assertEqual(model.errors, [])
         return checker.run(), checker.failures

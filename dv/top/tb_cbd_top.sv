@@ -649,6 +649,26 @@ module tb
     end
   end
 
+  // TREADY edges of every link, the first cycle of each level. TREADY is low in reset, so the
+  // record starts from low at cycle 0.
+  logic   [NUM_LINKS-1:0] tready_previous = '0;
+  longint                 tready_cycle[$];
+  int                     tready_link[$];
+  bit                     tready_level[$];
+
+  always @(posedge clk) begin
+    if (cycle >= 0) begin
+      for (int link = 0; link < NUM_LINKS; link++) begin
+        if ((link_tready[link] === 1'b1) != tready_previous[link]) begin
+          tready_cycle.push_back(cycle);
+          tready_link.push_back(link);
+          tready_level.push_back(link_tready[link] === 1'b1);
+          tready_previous[link] = (link_tready[link] === 1'b1);
+        end
+      end
+    end
+  end
+
 `ifndef SYNTHESIS
   a_irq_known: assert property (@(posedge clk) rst_n |-> !$isunknown(irq))
   else error("o_irq unknown after reset");
@@ -725,6 +745,11 @@ module tb
     foreach (irq_rises[index]) $fdisplay(file, "irq_rise %0d", irq_rises[index]);
     $fdisplay(file, "irq_falls %0d", irq_falls.size());
     foreach (irq_falls[index]) $fdisplay(file, "irq_fall %0d", irq_falls[index]);
+    foreach (tready_cycle[index]) begin
+      $fdisplay(file, "tready %0d %0d %0d", tready_cycle[index], tready_link[index],
+                tready_level[index]);
+    end
+    $fdisplay(file, "tready_edges %0d", tready_cycle.size());
     $fdisplay(file, "dma_bursts %0d", u_axi_monitor.bursts.size());
     foreach (u_axi_monitor.record_cycle[index]) begin
       $fdisplay(file, "dma_in %0d %0d 0x%032h", u_axi_monitor.record_cycle[index],
