@@ -513,11 +513,13 @@ after the start write, and it is the reference cycle of a link that has taken no
 ``LINK_ENABLE`` write that clears a link's bit makes the link silent from the cycle its TREADY falls, and
 one that sets it again ends the disable in the cycle TREADY rises. A fall followed by a rise in the next
 cycle is the ingress closing the port for a held drop and is not taken for a disable. The stop cycle is
-the cycle in which TREADY of the enabled links falls after the stop write. Its local time is the stop time,
-which is the end of the truncated frame as found, so the stop also gives the local time of every cycle
-of the run. That is how a run after a ``COMMAND.TIME_LOAD``, whose own effect no port shows, is counted
-to the tick. In a run without a time load the two must agree exactly, and otherwise within the write
-bracket. An edge that is missing where the model needs one is reported as an error.
+the cycle in which TREADY of the enabled links falls after the stop write. No stream ends before it, so
+the high estimate of W reaches the stop bound no earlier, and a frame that ends just before the stop is
+counted to its last cycle. The local time of the stop cycle is the stop time, which is the end of the
+truncated frame as found, so the stop also gives the local time of every cycle of the run. That is how
+a run after a ``COMMAND.TIME_LOAD``, whose own effect no port shows, is counted to the tick. In a run
+without a time load the two must agree exactly, and otherwise within the write bracket. An edge that is
+missing where the model needs one is reported as an error.
 
 A silent tick counter that the model still leaves as a range fails the test, with one exception. A tick
 counts only while its frame is open, and a frame opens and closes when W passes its edges, which no port

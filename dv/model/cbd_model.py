@@ -463,6 +463,7 @@ class Run:
     arms: list = field(default_factory=list)
     stop: int = None
     stop_seen: int = None
+    stop_cycle: int = None
     end: int = None
     ended_by_reset: bool = False
     stop_done: tuple = None
@@ -1247,9 +1248,12 @@ class Watermark:
         changes.sort(key=lambda change: change[0])
         changes = self._overlay_lagging(changes, ingress, link, high)
         if run.stop is not None:
-            # Once stopped, every link offers the stop time plus the close delay.
+            # Once stopped, every link offers the stop time plus the close delay. No stream ends
+            # before the stop cycle, where the ports show it.
             low_stop, high_stop = run.stop_ticks()
             cut = run.stop if high else run.stop + WRITE_EFFECT + PIPE
+            if high and run.stop_cycle is not None:
+                cut = run.stop_cycle
             offer = (high_stop if high else low_stop) * UNITS_PER_TICK + CLOSE_DELAY + 1
             changes = [change for change in changes if change[0] < cut] + [(cut, FIXED, offer)]
         cycles = np.array([change[0] for change in changes], dtype=np.int64)
@@ -1566,7 +1570,6 @@ class RunResult:
     late: list
     stream: list
     ready: tuple = None
-    stop_cycle: int = None
 
 
 class Model:
@@ -1602,8 +1605,10 @@ class Model:
             results = []
             for run in control.runs:
                 run.stop_seen = self._stop_seen(run, taken)
-                key = (run.key, run.stop, run.stop_seen, run.end, run.ended_by_reset,
-                       tuple(run.link_enable), tuple(run.lateness), tuple(run.silent_timeout))
+                run.stop_cycle = self._stop_cycle(run)
+                key = (run.key, run.stop, run.stop_seen, run.stop_cycle, run.end,
+                       run.ended_by_reset, tuple(run.link_enable), tuple(run.lateness),
+                       tuple(run.silent_timeout))
                 if key not in ingested:
                     ingested[key] = self._ingest(control, run)
                 results.append(replace(ingested[key], run=run))
@@ -1667,7 +1672,6 @@ class Model:
         sorter = Sorter(stream, sets, self.stim.window_depth, self.stim.delay_depth)
         result.pairs = sorter.pairs
         result.ready = self._run_ready(run)
-        result.stop_cycle = self._stop_cycle(run)
         frames = self._frames(result)
         result.frames = frames
         counts = defaultdict(lambda: [0, 0])
@@ -1971,9 +1975,9 @@ class Model:
     def run_offset(result, end_tick):
         """Local time minus cycle count in a run, from the stop time (the end of the truncated
         frame as found) and the stop cycle seen at the ports, or None."""
-        if result.stop_cycle is None or end_tick is None:
+        if result.run.stop_cycle is None or end_tick is None:
             return None
-        return end_tick - result.stop_cycle
+        return end_tick - result.run.stop_cycle
 
     def _edges(self, link, first, last, level):
         """Cycles from first to last in which TREADY of a link went to this level."""

@@ -498,8 +498,8 @@ class Checker:
             slack = 0 if self.model.control.local_exact(run.start) else cbd_model.WRITE_EFFECT
             if abs(offset - run.offset) > slack:
                 self.failures.append(f"run {frame.run}: stop time {frame.start + length} from the "
-                                     f"truncated frame, local time {result.stop_cycle + run.offset} "
-                                     f"in the stop cycle {result.stop_cycle} seen at the ports")
+                                     f"truncated frame, local time {run.stop_cycle + run.offset} "
+                                     f"in the stop cycle {run.stop_cycle} seen at the ports")
                 continue
             offsets[frame.run] = offset
         return offsets
