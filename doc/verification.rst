@@ -36,6 +36,16 @@ one record changed.
    python3 dv/model/run_top.py window_edge --no-sim     # check the last .out again
    python3 dv/run_tests.py -k 'poisson|triple'
 
+A failing scenario prints ``FAIL <name> (N differences)`` and the first 25 of them, the testbench's own
+failure lines first, marked ``testbench:``, and then the checker's. The checker runs also when the
+testbench reports a failure, so that every difference is listed.
+
+A test marked ``known`` in ``dv/tests.txt`` must fail exactly as ``dv/tests/known/<name>.txt`` lists, one
+difference a line as the runner prints it. It is then reported as known-failing and not counted. A new
+difference, a missing one, another figure in one, or more differences than are printed make it count as
+a failed test like any other. A known test that passes is reported as known now passing, so that its mark
+and its list are removed.
+
 Random sweeps
 ~~~~~~~~~~~~~
 
@@ -128,11 +138,15 @@ found plus lost records balance the pairs formed in all of them.
 
 The one other failure is kept as ``stress_all_4ns_seed3`` and is known-failing. It is
 ``stress_all_4ns`` at ``CBD_SEED=3`` without knobs, at the rated 256 Mcps with every single qualified
-and every pair accepted. The sorter stalls in about a quarter of the cycles, and the decisions behind a
-stall wait up to 1,997 cycles. A burst on link 16 in that backlog fills its FIFO for 87 cycles (the
-testbench and the frame counter agree), and one single is dropped as ``overflow``, with the counts of
-its pairs one short. The specification rates the large build at 256 Mcps but does not say under which
-settings no single may be lost, so we report it as a missed rate rather than a wrong count.
+and every pair accepted. The sorter refuses the merge in 12,834 cycles of the run, about a quarter. A
+burst on link 16 in that backlog fills its FIFO, which is full for 140 cycles in frame 2 (the testbench
+and the frame counter agree), and two singles are dropped as ``overflow``. The test fails with 14
+differences, all in frame 2. Module 16 has ``overflow`` 2 and 140 FIFO-full ticks, and its paired,
+unpaired, qualified, prompt, delayed and multiples counts are one to four short. Modules 7, 11 and 29 each
+count one prompt fewer and modules 18 and 21 two delayeds fewer, the partners of the two lost singles.
+The list-mode records found plus those counted lost fall 7 short of the 6,892 pairs the model forms.
+The specification rates the large build at 256 Mcps but does not say under which settings no single may
+be lost, so we report it as a missed rate rather than a wrong count.
 
 Scenarios
 ---------

@@ -2,6 +2,7 @@
 """Build and run the tests listed in dv/tests.txt."""
 
 import argparse
+import collections
 import concurrent.futures
 import os
 import re
@@ -22,6 +23,7 @@ SCRIPT_BUILD_TIMEOUT = 1800
 TOP_BUILD_TIMEOUT = 3600
 DEFAULT_SEED = 1
 TOP_RUNNER = "dv/model/run_top.py"
+KNOWN_FOLDER = Path("dv") / "tests" / "known"
 
 
 def read_tests(path):
@@ -53,6 +55,57 @@ def judge(name, returncode, output):
     if f"PASS {name}" not in (line.strip() for line in lines):
         return "fail", f"no 'PASS {name}' line"
     return "pass", ""
+
+
+def listed_differences(root, name):
+    """The differences a known-failing test must show, one a line, or None without a list."""
+    path = root / KNOWN_FOLDER / f"{name}.txt"
+    if not path.exists():
+        return None
+    return [line.strip() for line in path.read_text().splitlines()
+            if line.strip() and not line.startswith("#")]
+
+
+def differences(name, output):
+    """(count, lines) of a failing test: the lines under its 'FAIL <name> (N differences)' line,
+    or else every line starting with FAIL, %Error or ERROR."""
+    lines = output.splitlines()
+    header = re.compile(rf"FAIL {re.escape(name)} \((\d+) differences\)")
+    for position, line in enumerate(lines):
+        match = header.fullmatch(line.strip())
+        if match:
+            shown = []
+            for following in lines[position + 1:]:
+                if not following.startswith("  "):
+                    break
+                shown.append(following.strip())
+            return int(match.group(1)), shown
+    found = [line.strip() for line in lines if line.startswith(("FAIL", "%Error", "ERROR"))]
+    return len(found), found
+
+
+def judge_known(root, name, status, output):
+    """A known-failing test keeps its status "known" only while it fails exactly as listed.
+
+    A new difference, a missing one or another figure in one makes it fail like any test.
+    """
+    if status == "pass":
+        return status, ""
+    listed = listed_differences(root, name)
+    if listed is None:
+        return "fail", f"no {KNOWN_FOLDER / name}.txt listing its expected differences"
+    count, shown = differences(name, output)
+    if count != len(shown):
+        return "fail", (f"{count} differences of which {len(shown)} are shown, so they cannot be "
+                        "compared with the listed ones")
+    new = collections.Counter(shown) - collections.Counter(listed)
+    missing = collections.Counter(listed) - collections.Counter(shown)
+    if new or missing:
+        parts = [f"new: {line}" for line in new.elements()]
+        parts += [f"missing: {line}" for line in missing.elements()]
+        return "fail", "fails otherwise than listed (" + "; ".join(parts[:4]) + \
+            ("; ..." if len(parts) > 4 else "") + ")"
+    return "known", f"fails as listed, {count} differences"
 
 
 # Processor time of the processes run_logged waited for, per thread, so that a caller can charge
@@ -212,7 +265,10 @@ def run_test(test, root, jobs, coverage=None, run_timeout=RUN_TIMEOUT, built=Fal
     returncode = run_logged(command, root / log, root, run_timeout, env)
     if returncode is None:
         return "timeout", f"no finish within {run_timeout} s"
-    status, detail = judge(name, returncode, (root / log).read_text(errors="replace"))
+    output = (root / log).read_text(errors="replace")
+    status, detail = judge(name, returncode, output)
+    if test["known"]:
+        status, detail = judge_known(root, name, status, output)
     return status, detail if status == "pass" else f"{detail}, see {log}"
 
 
@@ -362,7 +418,7 @@ def main():
 
     def report(test, status, detail, seconds, processor):
         outcomes.append((test["name"], status, seconds, processor, detail))
-        if test["known"]:
+        if test["known"] and status in ("pass", "known"):
             word = "KNOWN-PASSING" if status == "pass" else "KNOWN-FAILING"
             print(f"{word} {test['name']} {detail}".rstrip(), flush=True)
             known.append((test["name"], status))

@@ -157,6 +157,9 @@ def main():
         if len(words) == 3 and words[:2] == ["#@", "timeout"]:
             timeout = max(timeout, int(words[2], 0))
 
+    # A testbench that reports a failure has still written its results, so the checker runs too
+    # and every difference is listed together
+    differences = []
     if not args.no_sim:
         problem = build(name, build_kind, frame_len_min)
         if problem:
@@ -167,11 +170,14 @@ def main():
                 path.unlink()
         problem, lines = simulate(name, build_folder(build_kind, frame_len_min), stim_path,
                                   out_path, sent_path, timeout)
-        if problem:
+        finished = problem == "testbench reported a failure" and out_path.exists() and \
+            sent_path.exists()
+        if problem and not finished:
             for line in lines:
                 print(f"  tb: {line}")
             print(f"FAIL {name} {problem}")
             return 1
+        differences += [f"testbench: {line}" for line in lines]
     for path in (out_path, sent_path):
         if not path.exists():
             print(f"FAIL {name} no {path.relative_to(ROOT)}")
@@ -187,11 +193,12 @@ def main():
     passed = checker.run()
     for line in checker.info:
         print(f"  {line}")
-    if passed:
+    if passed and not differences:
         print(f"PASS {name}")
         return 0
-    print(f"FAIL {name} ({len(checker.failures)} differences)")
-    for line in checker.failures[:check.SHOWN]:
+    differences += checker.failures
+    print(f"FAIL {name} ({len(differences)} differences)")
+    for line in differences[:check.SHOWN]:
         print(f"  {line}")
     return 1
 
