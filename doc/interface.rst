@@ -310,12 +310,12 @@ the merge holds nothing when the run ends.
 Release bound
 ~~~~~~~~~~~~~
 
-With no link silent, every link that is not lagging keeping its words within ``LATENESS`` of local time,
-and the sorter ready, a single reaches its decision (both windows resolved and its outcome counted)
-within ``LATENESS`` + ``DELAY`` + 64 cycles of arriving at its link port, where ``DELAY`` is taken in
-ticks. A quiet link that is not yet silent holds W at its last bound, so singles of other links wait for
-it and the bound does not apply to them. The merge releases a single within the number of cycles given in the
-architecture document once W has passed it.
+With no link silent and every link that is not lagging keeping its words within ``LATENESS`` of local
+time, a single reaches its decision (both windows resolved and its outcome counted) within ``LATENESS`` +
+``DELAY`` + 64 cycles of arriving at its link port, where ``DELAY`` is taken in ticks. A quiet link that is
+not yet silent holds W at its last bound, so singles of other links wait for it and the bound does not
+apply to them. The merge releases a single within the number of cycles given in the architecture document
+once W has passed it.
 
 Coincidence rules
 -----------------

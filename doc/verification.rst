@@ -12,7 +12,8 @@ One test runs in four steps. A scenario (``dv/tests/cases/<name>.scn``) is a sho
 directed link words, background traffic spans, reset and sync pulses. The testbench ``dv/top/tb_cbd_top.sv``
 reads the stimulus, draws the background traffic in its detector models, drives the block and writes two
 files. ``build/top/<name>.out`` holds the refused words, the TREADY edges of every link, the register
-responses, every record the host model found in the two rings, the bus monitor's DMA stall count and the decision latency.
+responses, every record the host model found in the two rings, the bus monitor's DMA stall count and the
+decision latency.
 ``build/top/<name>.sent.stim`` is the stimulus again with every word the block took, at the cycle of its
 handshake, in place of the directed words and traffic spans. ``dv/model/check.py`` then runs
 ``dv/model/cbd_model.py`` on the sent stimulus and compares. The test passes only when the testbench
@@ -393,12 +394,12 @@ test on any single above the bound. Here ``LATENESS`` is the register value when
 sorter and ``DELAY`` is the single's own setting rounded up to ticks. The log of every top-level test
 gives the largest latency, the module and cycle it came from, the bound, and how many singles were
 measured, and the share of the singles taken that were asserted. The ``latency_max`` line of the
-``.out`` file is the largest latency of every single whose links kept the premise, sorter stalls
-included, and the checker's ``latency`` directive compares it with the bound. The scenarios that carry
-it (``poisson_basic_*`` and ``throughput_ref_*``) therefore also require the sorter to keep up, and
-the probe then asserts the bound on each of those singles as well. Their detectors lag each word by up to
+``.out`` file is the largest latency of every single whose links kept the premise, and the checker's
+``latency`` directive compares it with the bound as well. The scenarios that carry it are
+``poisson_basic_*``, ``throughput_ref_*`` and ``stress_all_16ns``. Their detectors lag each word by up to
 896 ticks at random, so a link's words can arrive 960 cycles apart. They write ``SILENT_TIMEOUT`` 1024,
 because at the reset value of 256 such links fall silent between words and few singles keep the premise.
+The other ``stress_all_*`` scenarios keep the reset value and so measure no latency.
 
 No port and no point named in the interface specification shows a single's outcome, because outcomes are
 only visible as counts in the frame records. We therefore observe the outcome event ports that feed the
@@ -429,25 +430,24 @@ sorter takes the first item whose W passes the single's time plus its ``DELAY`` 
 when its delayed window is resolved. That cycle is seen at the sorter input, so the few cycles of the
 delayed close pipeline are not included.
 
-The bound promises a decision in time only with no link silent and the sorter ready, and we read both
-over the whole time from the single's arrival to its decision. "The sorter ready" means that the sorter
-took every item the merge offered in that time. A single is therefore asserted when, from its arrival to
-its decision, no link was silent, the sorter refused no offer, and every link that was not lagging had
-its last single or heartbeat within ``LATENESS`` of local time (as the scenario expects it).
+The bound promises a decision in time only with no link silent and every link that is not lagging
+within ``LATENESS`` of local time, and we read both over the whole time from the single's arrival to its
+decision. A single is therefore asserted when, from its arrival to its decision, no link was silent and
+every link that was not lagging had its last single or heartbeat within ``LATENESS`` of local time (as
+the scenario expects it). A sorter that refuses the merge does not take a single out of the bound.
 
-The last condition is not written in the bound, but no design can meet the bound without it. A link
-that goes quiet without going silent holds W at its last bound until it lags or falls silent, which can
-take ``SILENT_TIMEOUT`` cycles. In ``overflow`` a quiet link holds link 1's singles for about 1,300
-cycles while no link is silent and the sorter is ready, against a bound of 1,201. A lagging link offers
-the silent bound and holds W no longer, so the other links' singles are asserted again once it lags.
+The last condition matters most. A link that goes quiet without going silent holds W at its last bound
+until it lags or falls silent, which can take ``SILENT_TIMEOUT`` cycles. In ``overflow`` a quiet link
+holds link 1's singles for about 1,300 cycles while no link is silent, against a bound of 1,201. A
+lagging link offers the silent bound and holds W no longer, so the other links' singles are asserted
+again once it lags.
 The probe follows the lagging rule from the link ports and the ``SILENT_TIMEOUT`` writes, and takes the
 lag to start 8 cycles late, because the block follows the rule within 8 cycles.
 
-Singles behind a sorter stall are outside the bound, because the backlog behind a stall takes longer
-to clear than the stall itself, so taking the stall cycles off a single's latency would not be exact.
-They are reported on their own line of the log, with their largest latency with and without the stall
-cycles. A scenario with the ``latency`` directive requires the sorter to keep up, and there the probe
-asserts the bound on these singles too.
+Singles that wait behind a sorter stall are asserted like every other single. They are also reported
+on their own line of the log, with their largest latency with and without the stall cycles, because the
+backlog behind a stall shows how far the sorter rate falls short. The stall cycles are not a measure of
+the delay, since the backlog takes longer to clear than the stall itself.
 
 Drops at the ingress and late singles carry no time, so they are matched to the oldest single of their
 link that has not reached the sorter and are counted but not measured. They only occur when some link
@@ -662,8 +662,8 @@ What is checked
      - Form, ring, slot, records, issue time and turns of every burst, as under DMA bursts
    * - Decision latency
      - At most ``LATENESS`` + ``DELAY`` (ticks, rounded up) + 64 cycles for every single the testbench
-       measures under the premise, in every scenario. With ``latency`` the same for every single whose
-       links kept the premise, sorter stalls included, both in the probe and in the checker
+       measures under the premise, sorter stalls included, in every scenario. With ``latency`` the checker
+       compares the largest of them with the bound too
 
 Test list
 ---------
@@ -772,7 +772,8 @@ Every scenario runs on the small build unless marked large.
      - The same with a memory that never stalls
    * - ``stress_all_1ns``, ``_4ns``, ``_16ns`` (large)
      - Every single qualified and every pair accepted under all pairs. Outcomes are exact, so the merge
-       and sorter lose nothing, and DMA losses are checked by conservation
+       and sorter lose nothing, and DMA losses are checked by conservation. ``stress_all_16ns`` writes
+       ``SILENT_TIMEOUT`` 1024 and asserts the decision latency at the rated load (known-failing)
    * - ``stress_all_4ns_seed3`` (large, known-failing)
      - ``stress_all_4ns`` at sweep seed 3, where a link FIFO overflows behind a sorter backlog
 
@@ -892,28 +893,35 @@ place.
      - Result
    * - ``dv/model/test_model.py``
      - 27 cases pass
-   * - The tests of ``dv/tests.txt`` (``make test``, and again under ``make coverage``)
-     - 111 pass. ``stress_all_4ns_seed3`` is known-failing (a link FIFO overflows behind a sorter backlog)
+   * - The top-level scenarios and the model self-test of ``dv/tests.txt`` (``make test``, run as
+       ``dv/run_tests.py -k``)
+     - 87 pass. ``stress_all_4ns_seed3`` (a link FIFO overflows behind a sorter backlog) and
+       ``stress_all_16ns`` (decision latency) are known-failing and fail exactly as listed
+   * - Silent ticks, the same runs
+     - 3,550 counters decided to the tick and equal to the model. 12 counters of ``lateness_long`` are
+       left open by frames that W opens after local time has entered them
    * - ``full_frames_large`` (``make full-frames``)
      - Passes: four frames (three closed by W and the truncated one), 778,369 singles counted, decision
        latency 880 cycles against the bound of 1201
    * - Decision latency of every single (``make test``, checker)
-     - 735 to 770 cycles in ``poisson_basic_*``, 784 to 839 cycles in ``throughput_ref_*``, bound 1201
-   * - Decision latency, singles the testbench asserts
-     - Every single in ``poisson_basic_*`` (735 to 770 cycles) and 99.8% to 100% of the singles in
-       ``throughput_ref_*`` (784 to 839 cycles), stalled singles included, bound 1201. Elsewhere only the
-       singles with the sorter ready, from none in ``overflow`` and ``stress_all_*`` to every single in
-       the short directed scenarios
-   * - Decision latency with the sorter stalled, not asserted
-     - Not measured in ``stress_all_*`` since the ``SILENT_TIMEOUT`` reset value became 256, because
-       their detectors then go silent between words. Before, up to 1959 cycles in ``stress_all_16ns``
-       (1403 without the stall cycles), 1600 in ``stress_all_1ns`` and 1279 in ``stress_all_4ns``
+     - 735 to 770 cycles in ``poisson_basic_*``, 771 to 839 cycles in ``throughput_ref_*`` (858 in
+       ``throughput_ref_all_table``), bound 1201. 2,013 cycles in ``stress_all_16ns``, which misses it
+   * - Decision latency, singles the testbench asserts (``make test``)
+     - Every single in ``poisson_basic_*`` and 99.8% to 100% of the singles in ``throughput_ref_*``, all
+       within the bound. In ``stress_all_16ns`` 25,439 of 26,173 singles (97.2%), of which 9,796 are
+       decided after the bound, the first a single of module 20 taken in cycle 21,629 and decided 1,215
+       cycles later. Elsewhere the singles under the premise, from none in ``overflow`` and the other
+       ``stress_all_*`` scenarios, whose links fall silent between words, to every single in the short
+       directed scenarios
+   * - Decision latency behind a sorter stall (``make test``, ``stress_all_16ns``)
+     - 25,436 singles, up to 2,013 cycles, or 1,425 cycles without the stall cycles. The sorter refuses
+       the merge in 12,821 cycles of the run
    * - FIFO-full and sorter stall ticks against the testbench's own count (``dv/run_tests.py`` on every
        top-level scenario of ``make test``)
-     - Equal in every frame of every scenario. Decided to the tick everywhere except some sorter stall
-       counters of ``far_start`` and ``time_wrap``, whose time loads leave the local time bracketed.
-       ``overflow`` counts 3,720 FIFO-full ticks, and ``dma_backpressure_50``, ``stress_all_4ns`` and
-       ``throughput_ref_all`` count 2,514, 12,678 and 5,523 sorter stall ticks
+     - Equal in every frame of every scenario. Decided to the tick everywhere except some counters of
+       ``dma_error_frame``, ``frame_ring_full`` and ``lateness_long``. ``overflow`` counts 3,720 FIFO-full
+       ticks, and ``dma_backpressure_50``, ``stress_all_4ns`` and ``throughput_ref_all`` count 2,520,
+       12,792 and 5,523 sorter stall ticks
    * - ``reset_first_cycle``
      - 4 bursts outstanding at the forced reset
    * - DMA bursts, the 73 scenarios of the small build (``dv/run_tests.py``)

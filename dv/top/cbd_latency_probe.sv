@@ -102,7 +102,6 @@ module cbd_latency_probe
   longint          stalled_taken_max = 0;
   longint unsigned arrivals = 0;
   longint unsigned asserted = 0;
-  bit              stalls_bounded = 1'b0;
   bit              head_refused = 1'b0;
   int              latency_max_module = 0;
   longint          latency_max_cycle = 0;
@@ -162,9 +161,8 @@ module cbd_latency_probe
     return difference != '0 && !difference[TIME_W-1];
   endfunction
 
-  // A sorter that refuses the merge's item is outside the premise too, and its backlog can take
-  // longer to clear than the stall itself, so such singles are only reported, unless the
-  // scenario requires the sorter to keep up.
+  // Singles behind a sorter stall are bounded like the others, and reported on their own as well,
+  // with and without the stall cycles
   function automatic void finish(cbd_tracked single);
     longint decided;
     longint latency;
@@ -188,7 +186,6 @@ module cbd_latency_probe
       end
       if (latency > stalled_max) stalled_max = latency;
       if (net > stalled_net_max) stalled_net_max = net;
-      if (!stalls_bounded) return;
     end else begin
       measured++;
       if (latency > latency_max) begin

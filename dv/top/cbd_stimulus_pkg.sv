@@ -68,7 +68,6 @@ package cbd_stimulus_pkg;
 
     // Checker directives the testbench acts on
     bit          busy_exact = 1'b0;
-    bit          latency_all = 1'b0;
     longint      hold_reset[$];
 
     // Lines the model reads besides the words, in file order
@@ -328,7 +327,6 @@ package cbd_stimulus_pkg;
         return 1'b1;
       end
       kept_lines.push_back(whole);
-      if (token_count == 1 && token_is(0, "latency")) latency_all = 1'b1;
       if (token_count == 2 && token_is(0, "reset_outstanding")) begin
         if (!token_number(1, value)) return 1'b0;
         hold_reset.push_back(longint'(value));

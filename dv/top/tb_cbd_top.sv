@@ -503,7 +503,6 @@ module tb
     end_cycle = stimulus.end_cycle;
     u_latency.timebase_cycle = stimulus.timebase_cycle;
     u_latency.timebase_tick = stimulus.timebase_tick;
-    u_latency.stalls_bounded = stimulus.latency_all;
     reg_accesses = stimulus.reg_accesses;
     sync_cycles = stimulus.sync_cycles;
     reset_start = stimulus.reset_start;
@@ -776,7 +775,7 @@ module tb
     foreach (u_busy.stall_first[index]) begin
       $fdisplay(file, "sorter_stall %0d %0d", u_busy.stall_first[index], u_busy.stall_last[index]);
     end
-    // Singles behind a sorter stall count here, so a latency scenario needs the sorter to keep up
+    // Singles behind a sorter stall count here too
     $fdisplay(file, "latency_max %0d", (u_latency.stalled_max > u_latency.latency_max) ?
               u_latency.stalled_max : u_latency.latency_max);
     $fdisplay(file, "cycles %0d", cycle);
