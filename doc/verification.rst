@@ -11,8 +11,9 @@ One test runs in four steps. A scenario (``dv/tests/cases/<name>.scn``) is a sho
 ``dv/model/gen_stim.py`` expands it into a stimulus file (``build/top/<name>.stim``) of register accesses,
 directed link words, background traffic spans, reset and sync pulses. The testbench ``dv/top/tb_cbd_top.sv``
 reads the stimulus, draws the background traffic in its detector models, drives the block and writes two
-files. ``build/top/<name>.out`` holds the refused words, the register responses, every record the host
-model found in the two rings, the bus monitor's DMA stall count and the decision latency.
+files. ``build/top/<name>.out`` holds the refused words, the TREADY edges of every link, the register
+responses, every record the host model found in the two rings, the bus monitor's DMA stall count and the
+decision latency.
 ``build/top/<name>.sent.stim`` is the stimulus again with every word the block took, at the cycle of its
 handshake, in place of the directed words and traffic spans. ``dv/model/check.py`` then runs
 ``dv/model/cbd_model.py`` on the sent stimulus and compares. The test passes only when the testbench
@@ -35,6 +36,16 @@ one record changed.
    python3 dv/model/run_top.py window_edge
    python3 dv/model/run_top.py window_edge --no-sim     # check the last .out again
    python3 dv/run_tests.py -k 'poisson|triple'
+
+A failing scenario prints ``FAIL <name> (N differences)`` and the first 25 of them, the testbench's own
+failure lines first, marked ``testbench:``, and then the checker's. The checker runs also when the
+testbench reports a failure, so that every difference is listed.
+
+A test marked ``known`` in ``dv/tests.txt`` must fail exactly as ``dv/tests/known/<name>.txt`` lists, one
+difference a line as the runner prints it. It is then reported as known-failing and not counted. A new
+difference, a missing one, another figure in one, or more differences than are printed make it count as
+a failed test like any other. A known test that passes is reported as known now passing, so that its mark
+and its list are removed.
 
 Random sweeps
 ~~~~~~~~~~~~~
@@ -128,11 +139,15 @@ found plus lost records balance the pairs formed in all of them.
 
 The one other failure is kept as ``stress_all_4ns_seed3`` and is known-failing. It is
 ``stress_all_4ns`` at ``CBD_SEED=3`` without knobs, at the rated 256 Mcps with every single qualified
-and every pair accepted. The sorter stalls in about a quarter of the cycles, and the decisions behind a
-stall wait up to 1,997 cycles. A burst on link 16 in that backlog fills its FIFO for 87 cycles (the
-testbench and the frame counter agree), and one single is dropped as ``overflow``, with the counts of
-its pairs one short. The specification rates the large build at 256 Mcps but does not say under which
-settings no single may be lost, so we report it as a missed rate rather than a wrong count.
+and every pair accepted. The sorter refuses the merge in 12,834 cycles of the run, about a quarter. A
+burst on link 16 in that backlog fills its FIFO, which is full for 140 cycles in frame 2 (the testbench
+and the frame counter agree), and two singles are dropped as ``overflow``. The test fails with 14
+differences, all in frame 2. Module 16 has ``overflow`` 2 and 140 FIFO-full ticks, and its paired,
+unpaired, qualified, prompt, delayed and multiples counts are one to four short. Modules 7, 11 and 29 each
+count one prompt fewer and modules 18 and 21 two delayeds fewer, the partners of the two lost singles.
+The list-mode records found plus those counted lost fall 7 short of the 6,892 pairs the model forms.
+The specification rates the large build at 256 Mcps but does not say under which settings no single may
+be lost, so we report it as a missed rate rather than a wrong count.
 
 Scenarios
 ---------
@@ -379,12 +394,12 @@ test on any single above the bound. Here ``LATENESS`` is the register value when
 sorter and ``DELAY`` is the single's own setting rounded up to ticks. The log of every top-level test
 gives the largest latency, the module and cycle it came from, the bound, and how many singles were
 measured, and the share of the singles taken that were asserted. The ``latency_max`` line of the
-``.out`` file is the largest latency of every single whose links kept the premise, sorter stalls
-included, and the checker's ``latency`` directive compares it with the bound. The scenarios that carry
-it (``poisson_basic_*`` and ``throughput_ref_*``) therefore also require the sorter to keep up, and
-the probe then asserts the bound on each of those singles as well. Their detectors lag each word by up to
+``.out`` file is the largest latency of every single whose links kept the premise, and the checker's
+``latency`` directive compares it with the bound as well. The scenarios that carry it are
+``poisson_basic_*``, ``throughput_ref_*`` and ``stress_all_16ns``. Their detectors lag each word by up to
 896 ticks at random, so a link's words can arrive 960 cycles apart. They write ``SILENT_TIMEOUT`` 1024,
 because at the reset value of 256 such links fall silent between words and few singles keep the premise.
+The other ``stress_all_*`` scenarios keep the reset value and so measure no latency.
 
 No port and no point named in the interface specification shows a single's outcome, because outcomes are
 only visible as counts in the frame records. We therefore observe the outcome event ports that feed the
@@ -415,25 +430,24 @@ sorter takes the first item whose W passes the single's time plus its ``DELAY`` 
 when its delayed window is resolved. That cycle is seen at the sorter input, so the few cycles of the
 delayed close pipeline are not included.
 
-The bound promises a decision in time only with no link silent and the sorter ready, and we read both
-over the whole time from the single's arrival to its decision. "The sorter ready" means that the sorter
-took every item the merge offered in that time. A single is therefore asserted when, from its arrival to
-its decision, no link was silent, the sorter refused no offer, and every link that was not lagging had
-its last single or heartbeat within ``LATENESS`` of local time (as the scenario expects it).
+The bound promises a decision in time only with no link silent and every link that is not lagging
+within ``LATENESS`` of local time, and we read both over the whole time from the single's arrival to its
+decision. A single is therefore asserted when, from its arrival to its decision, no link was silent and
+every link that was not lagging had its last single or heartbeat within ``LATENESS`` of local time (as
+the scenario expects it). A sorter that refuses the merge does not take a single out of the bound.
 
-The last condition is not written in the bound, but no design can meet the bound without it. A link
-that goes quiet without going silent holds W at its last bound until it lags or falls silent, which can
-take ``SILENT_TIMEOUT`` cycles. In ``overflow`` a quiet link holds link 1's singles for about 1,300
-cycles while no link is silent and the sorter is ready, against a bound of 1,201. A lagging link offers
-the silent bound and holds W no longer, so the other links' singles are asserted again once it lags.
+The last condition matters most. A link that goes quiet without going silent holds W at its last bound
+until it lags or falls silent, which can take ``SILENT_TIMEOUT`` cycles. In ``overflow`` a quiet link
+holds link 1's singles for about 1,300 cycles while no link is silent, against a bound of 1,201. A
+lagging link offers the silent bound and holds W no longer, so the other links' singles are asserted
+again once it lags.
 The probe follows the lagging rule from the link ports and the ``SILENT_TIMEOUT`` writes, and takes the
 lag to start 8 cycles late, because the block follows the rule within 8 cycles.
 
-Singles behind a sorter stall are outside the bound, because the backlog behind a stall takes longer
-to clear than the stall itself, so taking the stall cycles off a single's latency would not be exact.
-They are reported on their own line of the log, with their largest latency with and without the stall
-cycles. A scenario with the ``latency`` directive requires the sorter to keep up, and there the probe
-asserts the bound on these singles too.
+Singles that wait behind a sorter stall are asserted like every other single. They are also reported
+on their own line of the log, with their largest latency with and without the stall cycles, because the
+backlog behind a stall shows how far the sorter rate falls short. The stall cycles are not a measure of
+the delay, since the backlog takes longer to clear than the stall itself.
 
 Drops at the ingress and late singles carry no time, so they are matched to the oldest single of their
 link that has not reached the sorter and are counted but not measured. They only occur when some link
@@ -500,16 +514,32 @@ behind is late by the low estimate, and one taken 1050 ticks behind is ambiguous
 below). The same estimates give the window in which each frame closes and opens, the clearing of the armed
 bit and the watermark registers.
 
-Silent and DMA stall ticks are not bracketed. The model files the tick of cycle c under the local time of that cycle and
-counts silent ticks from the cycles that took words restarting the silence timer: a link is silent from the
-cycle after it has waited ``SILENT_TIMEOUT`` cycles through the cycle that takes the next such word, and
-from a disable through its next such word. With ``SILENT_TIMEOUT`` 1024 and words at cycles 5000 and
-9000, cycles 6025 to 9000 are silent (2976 ticks). Only three inputs to that count are known to a bracket,
-the first cycle of a run, the effect of a ``LINK_ENABLE`` write and the local time after a
-``COMMAND.TIME_LOAD``, so only a silence that starts at the start of a run, a disable, or a frame edge in
-a run after a time load widens the expected range. DMA stall ticks are counted the same way from the
-testbench's ``dma_stall`` lines. The stop time, and so the end of the last frame, is taken from the length
-of the truncated frame before its ticks are counted.
+Silent and DMA stall ticks are not bracketed. The model files the tick of cycle c under the local time
+of that cycle and counts silent ticks from the cycles that took words restarting the silence timer. A link
+is silent from the cycle after it has waited ``SILENT_TIMEOUT`` cycles through the cycle that takes the
+next such word, and from a disable through its next such word. With ``SILENT_TIMEOUT`` 1024 and words at
+cycles 5000 and 9000, cycles 6025 to 9000 are silent (2976 ticks). DMA stall ticks are counted the same
+way from the testbench's ``dma_stall`` lines.
+
+The other inputs of the count come from the TREADY edges that the testbench records on every link, never
+from a write bracket. The first cycle of a run is the cycle in which TREADY of the enabled links rises
+after the start write, and it is the reference cycle of a link that has taken no word yet. A
+``LINK_ENABLE`` write that clears a link's bit makes the link silent from the cycle its TREADY falls, and
+one that sets it again ends the disable in the cycle TREADY rises. A fall followed by a rise in the next
+cycle is the ingress closing the port for a held drop and is not taken for a disable. The stop cycle is
+the cycle in which TREADY of the enabled links falls after the stop write. No stream ends before it, so
+the high estimate of W reaches the stop bound no earlier, and a frame that ends just before the stop is
+counted to its last cycle. The local time of the stop cycle is the stop time, which is the end of the
+truncated frame as found, so the stop also gives the local time of every cycle of the run. That is how
+a run after a ``COMMAND.TIME_LOAD``, whose own effect no port shows, is counted to the tick. In a run
+without a time load the two must agree exactly, and otherwise within the write bracket. An edge that is
+missing where the model needs one is reported as an error.
+
+A silent tick counter that the model still leaves as a range fails the test, with one exception. A tick
+counts only while its frame is open, and a frame opens and closes when W passes its edges, which no port
+shows. When W trails local time by more than a frame, as in ``lateness_long``, frame k opens after local
+time has entered it, and the count of a link that is silent then is left open between the two
+estimates of W. The log gives the counters decided to the tick and those left open this way.
 
 The directives of the stop, reset and long-frame scenarios work as follows. ``run_total`` requires items
 0 to 10 over every frame of a run to equal the singles that the link ports took in that run, counted
@@ -551,14 +581,17 @@ than the usual 600 s.
    * - ``busy_exact``
      - The scenario carries ``expect busy_exact``, so every FIFO-full and sorter stall counter must be
        decided to the tick. The testbench takes this directive out of the sent stimulus
+   * - ``tready <cycle> <link> <level>``, ``tready_edges <count>``
+     - The first cycle of each level of TREADY on a link, from low at cycle 0, and the number of such
+       lines. A missing count or a count that does not match the lines fails the test
 
 The ``dma_stall`` lines must cover exactly the cycles of the bus monitor's ``dma_stall_ticks`` total, and a
 run with no stall has none. Without an ``axil_accept`` or ``reset_outstanding`` line the directive that
 needs it fails.
 
 In three places the model takes the block's behaviour as given and checks everything that follows from it.
-A word is taken in the cycle the testbench saw its handshake, and since TREADY rises one cycle after the
-start takes effect, the first word taken in a run also bounds when frames 0 and 1 opened. The stop
+A word is taken in the cycle the testbench saw its handshake, and the first cycle of a run, from which
+frames 0 and 1 count their ticks, is the cycle the testbench saw TREADY rise. The stop
 time is read from the length of the truncated frame and must lie within the bracket of the stop write, and
 the decay factor of that frame is checked for the length found. When a link took a word in the cycle
 before and has its next word refused from a cycle inside the bracket, that cycle is the first with TREADY
@@ -607,7 +640,8 @@ What is checked
        ticks. Zero in the model, except in ``overflow``, where they must also lie between the fill of
        the FIFO and the unblocking word plus 128 cycles
    * - Silent ticks
-     - Exact, except for the three brackets above
+     - Exact, with the run start, the enable changes and the stop taken from the TREADY edges. Open only
+       where W opens or closes the frame while the link is silent
    * - Sorter stall ticks
      - Equal per frame to the testbench's own count of refused offers, filed like DMA stall ticks
    * - DMA stall ticks
@@ -628,8 +662,8 @@ What is checked
      - Form, ring, slot, records, issue time and turns of every burst, as under DMA bursts
    * - Decision latency
      - At most ``LATENESS`` + ``DELAY`` (ticks, rounded up) + 64 cycles for every single the testbench
-       measures under the premise, in every scenario. With ``latency`` the same for every single whose
-       links kept the premise, sorter stalls included, both in the probe and in the checker
+       measures under the premise, sorter stalls included, in every scenario. With ``latency`` the checker
+       compares the largest of them with the bound too
 
 Test list
 ---------
@@ -738,7 +772,8 @@ Every scenario runs on the small build unless marked large.
      - The same with a memory that never stalls
    * - ``stress_all_1ns``, ``_4ns``, ``_16ns`` (large)
      - Every single qualified and every pair accepted under all pairs. Outcomes are exact, so the merge
-       and sorter lose nothing, and DMA losses are checked by conservation
+       and sorter lose nothing, and DMA losses are checked by conservation. ``stress_all_16ns`` writes
+       ``SILENT_TIMEOUT`` 1024 and asserts the decision latency at the rated load (known-failing)
    * - ``stress_all_4ns_seed3`` (large, known-failing)
      - ``stress_all_4ns`` at sweep seed 3, where a link FIFO overflows behind a sorter backlog
 
@@ -789,7 +824,8 @@ pair and heartbeat, ``range``, frame boundaries and the binding of frame setting
 every setting, start and stop, truncated frames, pair and frame record formats, the decay factor and the
 corrected values.
 
-The silent, DMA stall and ASIC dead ticks are checked exactly as described above, and so are the lagging
+The silent, DMA stall and ASIC dead ticks are checked exactly as described above (silent ticks with the
+one exception given there), and so are the lagging
 rule and the count of singles at a stop, in which every single at or after the stop time is ``range`` in
 the last frame and those past its close point never reach the sorter.
 
@@ -857,28 +893,35 @@ place.
      - Result
    * - ``dv/model/test_model.py``
      - 27 cases pass
-   * - The tests of ``dv/tests.txt`` (``make test``, and again under ``make coverage``)
-     - 111 pass. ``stress_all_4ns_seed3`` is known-failing (a link FIFO overflows behind a sorter backlog)
+   * - The top-level scenarios and the model self-test of ``dv/tests.txt`` (``make test``, run as
+       ``dv/run_tests.py -k``)
+     - 87 pass. ``stress_all_4ns_seed3`` (a link FIFO overflows behind a sorter backlog) and
+       ``stress_all_16ns`` (decision latency) are known-failing and fail exactly as listed
+   * - Silent ticks, the same runs
+     - 3,550 counters decided to the tick and equal to the model. 12 counters of ``lateness_long`` are
+       left open by frames that W opens after local time has entered them
    * - ``full_frames_large`` (``make full-frames``)
      - Passes: four frames (three closed by W and the truncated one), 778,369 singles counted, decision
        latency 880 cycles against the bound of 1201
    * - Decision latency of every single (``make test``, checker)
-     - 735 to 770 cycles in ``poisson_basic_*``, 784 to 839 cycles in ``throughput_ref_*``, bound 1201
-   * - Decision latency, singles the testbench asserts
-     - Every single in ``poisson_basic_*`` (735 to 770 cycles) and 99.8% to 100% of the singles in
-       ``throughput_ref_*`` (784 to 839 cycles), stalled singles included, bound 1201. Elsewhere only the
-       singles with the sorter ready, from none in ``overflow`` and ``stress_all_*`` to every single in
-       the short directed scenarios
-   * - Decision latency with the sorter stalled, not asserted
-     - Not measured in ``stress_all_*`` since the ``SILENT_TIMEOUT`` reset value became 256, because
-       their detectors then go silent between words. Before, up to 1959 cycles in ``stress_all_16ns``
-       (1403 without the stall cycles), 1600 in ``stress_all_1ns`` and 1279 in ``stress_all_4ns``
+     - 735 to 770 cycles in ``poisson_basic_*``, 771 to 839 cycles in ``throughput_ref_*`` (858 in
+       ``throughput_ref_all_table``), bound 1201. 2,013 cycles in ``stress_all_16ns``, which misses it
+   * - Decision latency, singles the testbench asserts (``make test``)
+     - Every single in ``poisson_basic_*`` and 99.8% to 100% of the singles in ``throughput_ref_*``, all
+       within the bound. In ``stress_all_16ns`` 25,439 of 26,173 singles (97.2%), of which 9,796 are
+       decided after the bound, the first a single of module 20 taken in cycle 21,629 and decided 1,215
+       cycles later. Elsewhere the singles under the premise, from none in ``overflow`` and the other
+       ``stress_all_*`` scenarios, whose links fall silent between words, to every single in the short
+       directed scenarios
+   * - Decision latency behind a sorter stall (``make test``, ``stress_all_16ns``)
+     - 25,436 singles, up to 2,013 cycles, or 1,425 cycles without the stall cycles. The sorter refuses
+       the merge in 12,821 cycles of the run
    * - FIFO-full and sorter stall ticks against the testbench's own count (``dv/run_tests.py`` on every
        top-level scenario of ``make test``)
-     - Equal in every frame of every scenario. Decided to the tick everywhere except some sorter stall
-       counters of ``far_start`` and ``time_wrap``, whose time loads leave the local time bracketed.
-       ``overflow`` counts 3,720 FIFO-full ticks, and ``dma_backpressure_50``, ``stress_all_4ns`` and
-       ``throughput_ref_all`` count 2,514, 12,678 and 5,523 sorter stall ticks
+     - Equal in every frame of every scenario. Decided to the tick everywhere except some counters of
+       ``dma_error_frame``, ``frame_ring_full`` and ``lateness_long``. ``overflow`` counts 3,720 FIFO-full
+       ticks, and ``dma_backpressure_50``, ``stress_all_4ns`` and ``throughput_ref_all`` count 2,520,
+       12,792 and 5,523 sorter stall ticks
    * - ``reset_first_cycle``
      - 4 bursts outstanding at the forced reset
    * - DMA bursts, the 73 scenarios of the small build (``dv/run_tests.py``)
