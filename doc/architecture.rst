@@ -209,9 +209,20 @@ gap between consecutive singles is computed feed-forward and added to every entr
 candidate of an entry when the entry's new age is within ``WINDOW``. The close test works the same way with
 the gap between the item's W and the newest single.
 
-Entries close oldest first, one per cycle. A close resolves the window under the multiples policy, looks up
-the acceptance table, and sets outcome flags on the candidates. A single's own outcome is read at the end
-of the close pipeline, after every earlier close has written its flags, so it is exact.
+An entry closes as soon as W has passed its window, whatever the state of older entries. One close issues
+per cycle, lowest entry first, and the entry is free for the next window when the close pipeline ends. A
+close resolves the window under the multiples policy, looks up the acceptance table, and sets outcome flags
+on its opener and on its candidates. We keep these flags apart from the window entries, in an outcome
+store of twice ``WINDOW_DEPTH`` places in arrival order, because a single whose window has ended can still be
+a candidate of an older window that is open. The store sends its oldest outcome once that single's window
+has closed. Every older window has closed and written its flags by then, so the outcome is exact.
+
+With one ``WINDOW``, windows end in the order they open, so the store holds little more than the open
+windows. After an apply that shortens ``WINDOW``, short windows can end behind a long one, and their
+outcomes wait in the store until the long one closes. For example, with ``WINDOW_DEPTH`` 32, a window of
+1024 units followed by 63 singles 5 units apart under ``WINDOW`` 1 fills the 64 places. The next single
+then gets ``window_full`` although only one window is open. The interface specification states this
+rule.
 
 Every qualified single also enters the delay line with its own ``WINDOW`` and ``DELAY``. When the live
 stream reaches its time plus ``DELAY`` it moves into the delayed window, which works like the prompt window
@@ -224,10 +235,11 @@ One W step can pass several delayed windows, and W then closes the first ones be
 due. A later window that starts before such a window ends must still find it open. Each delayed entry
 therefore has a flag that says it still counts as open. The flag is set when the window moves in and
 cleared by a registered compare, in every entry and every cycle, of its end with the start of the window
-at the head of the delay line. The close does not touch it. Entries are taken in turn, so a move only
-needs the flag of the entry it would take, the oldest. When that flag is set or no entry is free, the move
-waits one cycle for the compares against its own start. It is then skipped if the flag is still set, and
-otherwise waits for the oldest entry to close, which it does because its end lies before the start.
+at the head of the delay line. The close does not touch it. A move takes the lowest entry that has closed
+and no longer counts as open. When every flag is set or no entry is free, the move waits one cycle for the
+compares against its own start. It is then skipped if every flag is still set, and otherwise waits for an
+ended entry to close, which it does because its end lies before the start. Ends can come out of order
+after an apply that shortens ``WINDOW``, and this test still counts only the windows that are open.
 
 For example, take 16 delayed windows that start at T + ``DELAY`` and end 8 ticks later in a 16-entry
 buffer. A window starting 2 ticks later is skipped and one starting 9 ticks later opens, even when a single
@@ -238,10 +250,6 @@ must not wait long for a start that passes its end. We therefore also clear it w
 finishes an item while the entry is already due. The entry's end then lies behind the W that the item
 started from, so every window that could start before the end has moved in or been skipped during that
 item. This keeps every compare within the clock range.
-
-Ends normally come in the order the windows opened. After an apply that shortens ``WINDOW`` a window can
-end before the one opened ahead of it, and the move still looks only at the oldest entry. It can then skip
-a window although the buffer holds one that has ended, which the specification would not.
 
 Pair records go through a record queue that sends one record per cycle to the DMA and never waits for
 it. Under all pairs a single can pair with every open prompt and delayed window at once, so we don't build
@@ -257,7 +265,7 @@ next single at once. The queue is in order, so every pair of the moved single le
 single that opens next in the same entry. A second close in the same entry waits only while the single
 before it still has pairs in the store, and a close also waits for at most two cycles while an arrival that
 names the entry is on its way in. Such a held close delays outcomes, and it holds up the stream only when a
-window buffer is full and its oldest close is the one held. Note that this needs a pair to wait longer
+window buffer is full and every entry that has ended is held. Note that this needs a pair to wait longer
 than the window takes to open a whole buffer of singles after the moved one, which a queue draining one pair
 per cycle rarely allows.
 

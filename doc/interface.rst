@@ -340,6 +340,12 @@ The prompt window buffer holds ``WINDOW_DEPTH`` open windows. A qualified single
 holds a window that is still open gets outcome ``window_full``. It is still a candidate of the open windows,
 and it opens none.
 
+The outcome of a single that opened a window is decided once its own window and every window opened
+before it have ended. The sorter keeps up to twice ``WINDOW_DEPTH`` such singles. A qualified single
+arriving when the windows opened since the oldest window still open, that one included, number twice
+``WINDOW_DEPTH`` also gets outcome ``window_full``. Windows of one ``WINDOW`` end in the order they open,
+so this can happen only after ``WINDOW`` decreases, when short windows end behind a long one.
+
 A window with k candidates is resolved by the multiples policy.
 
 .. list-table::
@@ -386,7 +392,8 @@ Every single that enters the block gets exactly one outcome in exactly one frame
    * - ``pileup``
      - flagged for pile-up while pile-up is rejected, inside the energy window
    * - ``window_full``
-     - qualified, arrived at a prompt window buffer full of open windows
+     - qualified, arrived at a prompt window buffer full of open windows or holding twice ``WINDOW_DEPTH``
+       undecided singles
    * - ``paired``
      - in at least one accepted prompt pair, as either member
    * - ``geometry``

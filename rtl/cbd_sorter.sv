@@ -382,10 +382,9 @@ module cbd_sorter
   end
 
   // One delay line entry moves per cycle, and the item waits while more are due. d_full says
-  // whether the oldest entry, which the move would take, is open at the last start compared.
-  // When it is, or the buffer has no free entry, the move waits one cycle for the compares
-  // against its own start. It is then skipped if d_full still holds, or else waits for the
-  // oldest entry to close.
+  // whether every entry holds a window open at the last start compared. When it does, or the
+  // buffer has no free entry, the move waits one cycle for the compares against its own start.
+  // It is then skipped if d_full still holds, or else waits for an ended entry to close.
   assign delayed_wait = ((d_full || d_live_full) && !full_checked_r) ||
                         (!d_full && d_live_full && d_closing);
   assign move         = w_valid_r && head_due[0] && !delayed_wait;
@@ -395,7 +394,9 @@ module cbd_sorter
                         !(head_due[0] && (delayed_wait || !head_known[1] || head_due[1]));
 
   // The same for a single arriving at a full prompt buffer. Windows that end before its time are
-  // no longer open, so it waits one cycle for them to turn due and then for their closes.
+  // no longer open, so it waits one cycle for them to turn due and then for their closes. The
+  // buffer also counts as full while its outcome store holds twice WINDOW_DEPTH singles, which
+  // only short windows behind a long one after WINDOW decreases can cause.
   assign prompt_latch       = latch || (w_valid_r && joins);
   assign prompt_latch_clock = latch ? w_item_r.clock_wmark : w_item_r.clock_single;
   assign prompt_latch_era   = latch ? w_item_r.era_wmark : w_item_r.era_single;

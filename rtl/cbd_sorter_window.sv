@@ -1,9 +1,9 @@
 // Sliding window buffer and its close pipeline, used for the prompt and the delayed windows.
 // Every entry is a single whose window is open. A joining single is tested against all entries
-// at once on the narrow stream clock, and entries close in order once a watermark has passed
-// them. A close takes three stages and the last one reads the entry's own outcome flags, which
-// every earlier close has written by then, before it frees the slot. A delayed entry also counts
-// as open for the delayed windows behind it until none of them can start before its end.
+// at once on the narrow stream clock, and any entry closes once a watermark has passed it, which
+// takes three stages and frees its slot. A prompt single's outcome waits in an outcome store, in
+// arrival order, until its own window and every older one have closed. A delayed entry also
+// counts as open for the delayed windows behind it until none of them can start before its end.
 module cbd_sorter_window
   import cbd_pkg::*;
   import cbd_sorter_pkg::*;
@@ -80,7 +80,9 @@ module cbd_sorter_window
 );
 
   localparam int INDEX_W = $clog2(DEPTH);
-  localparam int PTR_W = INDEX_W + 1;
+  localparam int OUTCOMES = 2 * DEPTH;
+  localparam int OUTCOME_INDEX_W = $clog2(OUTCOMES);
+  localparam int OUTCOME_PTR_W = OUTCOME_INDEX_W + 1;
   localparam int MODULE_W = (NUM_LINKS > 1) ? $clog2(NUM_LINKS) : 1;
   localparam logic [STAT_COUNT_W-1:0] PAIR_COUNT_MAX = '1;
   localparam logic [1:0] SEEN_NONE = 2'd0;
@@ -88,6 +90,7 @@ module cbd_sorter_window
   localparam logic [1:0] SEEN_MANY = 2'd2;
 
   typedef logic [INDEX_W-1:0] index_t;
+  typedef logic [OUTCOME_INDEX_W-1:0] outcome_index_t;
 
   // Entries
   logic [DEPTH-1:0]                         live_r;
@@ -99,20 +102,34 @@ module cbd_sorter_window
   policy_e                                  policy_r [DEPTH];
   logic [1:0]                               seen_r [DEPTH];
   partner_t                                 best_r [DEPTH];
-  index_t                                   best_index_r [DEPTH];
+  outcome_index_t                           best_index_r [DEPTH];
   logic [DEPTH-1:0]                         best_entry_r;
   logic [STAT_COUNT_W-1:0]                  pair_count_r [DEPTH];
-  logic [DEPTH-1:0]                         mask_r [DEPTH];
+  logic [OUTCOMES-1:0]                      mask_r [DEPTH];
+  outcome_index_t                           own_r [DEPTH];
   logic [DEPTH-1:0]                         paired_r;
   logic [DEPTH-1:0]                         geometry_r;
-  logic [DEPTH-1:0]                         multiple_r;
   logic [DEPTH-1:0]                         counted_r;
+  logic [DEPTH-1:0]                         issued_r;
 
-  logic [PTR_W-1:0]                         alloc_ptr_r;
-  logic [PTR_W-1:0]                         issue_ptr_r;
-  logic [PTR_W-1:0]                         free_ptr_r;
+  // Free slots, lowest first
+  logic [DEPTH-1:0]                         vacant;
   index_t                                   tail;
   logic [DEPTH-1:0]                         tail_onehot;
+
+  // Outcome store, in arrival order
+  logic [LINK_W-1:0]                        outcome_module_r [OUTCOMES];
+  fslot_t                                   outcome_slot_r [OUTCOMES];
+  logic [OUTCOMES-1:0]                      outcome_paired_r;
+  logic [OUTCOMES-1:0]                      outcome_geometry_r;
+  logic [OUTCOMES-1:0]                      outcome_multiple_r;
+  logic [OUTCOMES-1:0]                      outcome_closed_r;
+  logic [OUTCOME_PTR_W-1:0]                 outcome_alloc_ptr_r;
+  logic [OUTCOME_PTR_W-1:0]                 outcome_free_ptr_r;
+  outcome_index_t                           outcome_tail;
+  outcome_index_t                           outcome_head;
+  logic                                     outcomes_full;
+  logic                                     release_outcome;
 
   // Join
   logic [DEPTH-1:0]                         candidate;
@@ -125,9 +142,9 @@ module cbd_sorter_window
   member_t                                  present [DEPTH];
 
   // Close pipeline
-  logic [PTR_W-1:0]                         unissued;
+  logic [DEPTH-1:0]                         close_waiting;
+  logic [DEPTH-1:0]                         closable;
   index_t                                   issue_index;
-  logic                                     head_due;
   logic                                     issue;
   logic                                     k1_valid_r;
   index_t                                   k1_index_r;
@@ -140,10 +157,11 @@ module cbd_sorter_window
   logic [MODULE_W-1:0]                      k1_high;
   logic                                     k2_valid_r;
   index_t                                   k2_index_r;
+  outcome_index_t                           k2_own_r;
   member_t                                  k2_member_r;
   clock_t                                   k2_start_r;
   partner_t                                 k2_best_r;
-  index_t                                   k2_best_index_r;
+  outcome_index_t                           k2_best_index_r;
   logic                                     k2_best_entry_r;
   logic [STAT_COUNT_W-1:0]                  k2_pair_count_r;
   logic                                     k2_multiple_r;
@@ -162,12 +180,24 @@ module cbd_sorter_window
   index_t                                   spill_index;
   logic                                     spill;
 
-  assign tail = alloc_ptr_r[INDEX_W-1:0];
+  // A slot is free once its window has closed and no later delayed window can still overlap it
+  assign vacant = ~live_r & ~counted_r;
 
   always_comb begin
+    tail = '0;
+    for (int entry = DEPTH - 1; entry >= 0; entry--) begin
+      if (vacant[entry]) begin
+        tail = index_t'(entry);
+      end
+    end
     tail_onehot       = '0;
     tail_onehot[tail] = 1'b1;
   end
+
+  assign outcome_tail  = outcome_alloc_ptr_r[OUTCOME_INDEX_W-1:0];
+  assign outcome_head  = outcome_free_ptr_r[OUTCOME_INDEX_W-1:0];
+  assign outcomes_full = PROMPT &&
+                         (outcome_alloc_ptr_r - outcome_free_ptr_r) == OUTCOME_PTR_W'(OUTCOMES);
 
   // Candidate tests, all entries in parallel
   always_comb begin
@@ -228,23 +258,23 @@ module cbd_sorter_window
         policy_r[entry]     <= i_open_policy;
         seen_r[entry]       <= (i_join && new_candidate) ? SEEN_ONE : SEEN_NONE;
         best_r[entry]       <= new_joiner;
-        best_index_r[entry] <= tail;
+        best_index_r[entry] <= outcome_tail;
         best_entry_r[entry] <= 1'b0;
         pair_count_r[entry] <= (i_join && new_pair) ? STAT_COUNT_W'(1) : '0;
         mask_r[entry]       <= '0;
-        paired_r[entry]     <= PROMPT && i_join && (|pair);
-        geometry_r[entry]   <= PROMPT && i_join && (|(candidate & all_pairs_policy));
-        multiple_r[entry]   <= 1'b0;
+        own_r[entry]        <= outcome_tail;
+        paired_r[entry]     <= 1'b0;
+        geometry_r[entry]   <= 1'b0;
       end else begin
         if (i_join && candidate[entry]) begin
           seen_r[entry] <= (seen_r[entry] == SEEN_NONE) ? SEEN_ONE : SEEN_MANY;
           if (seen_r[entry] == SEEN_NONE || i_join_hit.energy > best_r[entry].hit.energy) begin
             best_r[entry]        <= joiner[entry];
-            best_index_r[entry]  <= tail;
+            best_index_r[entry]  <= outcome_tail;
             best_entry_r[entry]  <= PROMPT && i_open;
           end
           if (PROMPT && i_open) begin
-            mask_r[entry][tail] <= 1'b1;
+            mask_r[entry][outcome_tail] <= 1'b1;
           end
           if (PROMPT && all_pairs_policy[entry]) begin
             geometry_r[entry] <= 1'b1;
@@ -259,54 +289,97 @@ module cbd_sorter_window
         end else if (i_join && pair[entry]) begin
           pair_count_r[entry] <= pair_count_r[entry] + 1'b1;
         end
-
-        // Flags from the close in its last stage
-        if (PROMPT && k2_valid_r) begin
-          if (k2_multiple_r && mask_r[k2_index_r][entry]) begin
-            multiple_r[entry] <= 1'b1;
-          end
-          if (k2_examined_r && k2_best_entry_r && k2_best_index_r == index_t'(entry)) begin
-            geometry_r[entry] <= 1'b1;
-            if (k2_accepted_r) begin
-              paired_r[entry] <= 1'b1;
-            end
-          end
-        end
       end
     end
   end
 
+  // Outcome store. An arrival sets its own flags as a candidate, and a close in its last stage
+  // sets those of its opener and of its candidates, which are always younger.
+  always_ff @(posedge i_clk) begin
+    for (int position = 0; position < OUTCOMES; position++) begin
+      if (PROMPT && i_open && outcome_index_t'(position) == outcome_tail) begin
+        outcome_module_r[position] <= i_open_member.hit.module_id;
+        outcome_slot_r[position]   <= i_open_member.slot;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_start) begin
+      outcome_paired_r    <= '0;
+      outcome_geometry_r  <= '0;
+      outcome_multiple_r  <= '0;
+      outcome_closed_r    <= '0;
+      outcome_alloc_ptr_r <= '0;
+      outcome_free_ptr_r  <= '0;
+    end else begin
+      for (int position = 0; position < OUTCOMES; position++) begin
+        if (PROMPT && i_open && outcome_index_t'(position) == outcome_tail) begin
+          outcome_paired_r[position]   <= i_join && (|pair);
+          outcome_geometry_r[position] <= i_join && (|(candidate & all_pairs_policy));
+          outcome_multiple_r[position] <= 1'b0;
+          outcome_closed_r[position]   <= 1'b0;
+        end else if (PROMPT && k2_valid_r) begin
+          if (outcome_index_t'(position) == k2_own_r) begin
+            outcome_closed_r[position] <= 1'b1;
+            if (paired_r[k2_index_r] || k2_accepted_r) begin
+              outcome_paired_r[position] <= 1'b1;
+            end
+            if (geometry_r[k2_index_r] || k2_examined_r) begin
+              outcome_geometry_r[position] <= 1'b1;
+            end
+            if (k2_multiple_r) begin
+              outcome_multiple_r[position] <= 1'b1;
+            end
+          end
+          if (k2_multiple_r && mask_r[k2_index_r][position]) begin
+            outcome_multiple_r[position] <= 1'b1;
+          end
+          if (k2_examined_r && k2_best_entry_r &&
+              k2_best_index_r == outcome_index_t'(position)) begin
+            outcome_geometry_r[position] <= 1'b1;
+            if (k2_accepted_r) begin
+              outcome_paired_r[position] <= 1'b1;
+            end
+          end
+        end
+      end
+      if (PROMPT && i_open) begin
+        outcome_alloc_ptr_r <= outcome_alloc_ptr_r + 1'b1;
+      end
+      if (release_outcome) begin
+        outcome_free_ptr_r <= outcome_free_ptr_r + 1'b1;
+      end
+    end
+  end
+
+  assign release_outcome = PROMPT && (outcome_alloc_ptr_r != outcome_free_ptr_r) &&
+                           outcome_closed_r[outcome_head];
+
   // Entry state and pointers
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_start) begin
-      live_r      <= '0;
-      due_r       <= '0;
-      alloc_ptr_r <= '0;
-      issue_ptr_r <= '0;
-      free_ptr_r  <= '0;
+      live_r   <= '0;
+      due_r    <= '0;
+      issued_r <= '0;
     end else begin
       for (int entry = 0; entry < DEPTH; entry++) begin
         if (i_open && index_t'(entry) == tail) begin
-          live_r[entry] <= 1'b1;
-          due_r[entry]  <= i_open_due;
+          live_r[entry]   <= 1'b1;
+          due_r[entry]    <= i_open_due;
+          issued_r[entry] <= 1'b0;
         end else begin
           if (k2_valid_r && index_t'(entry) == k2_index_r) begin
             live_r[entry] <= 1'b0;
+          end
+          if (issue && index_t'(entry) == issue_index) begin
+            issued_r[entry] <= 1'b1;
           end
           if (i_latch && live_r[entry] && past_window(i_latch_clock, i_latch_era, start_r[entry],
                                                       era_r[entry], window_r[entry])) begin
             due_r[entry] <= 1'b1;
           end
         end
-      end
-      if (i_open) begin
-        alloc_ptr_r <= alloc_ptr_r + 1'b1;
-      end
-      if (issue) begin
-        issue_ptr_r <= issue_ptr_r + 1'b1;
-      end
-      if (k2_valid_r) begin
-        free_ptr_r <= free_ptr_r + 1'b1;
       end
     end
   end
@@ -338,12 +411,21 @@ module cbd_sorter_window
     end
   end
 
-  assign unissued    = alloc_ptr_r - issue_ptr_r;
-  assign issue_index = issue_ptr_r[INDEX_W-1:0];
-  assign head_due    = (unissued != '0) && due_r[issue_index];
-  // Only a close that can form a record waits for room in the record queue
-  assign issue = head_due && (!i_hold || policy_r[issue_index] == POLICY_ALL) &&
-                 !i_keep[issue_index];
+  // Closes issue lowest slot first. Only a close that can form a record waits for room in the
+  // record queue.
+  assign close_waiting = live_r & due_r & ~issued_r;
+  assign closable      = close_waiting & ~i_keep & (i_hold ? all_pairs_policy : '1);
+
+  always_comb begin
+    issue_index = '0;
+    for (int entry = DEPTH - 1; entry >= 0; entry--) begin
+      if (closable[entry]) begin
+        issue_index = index_t'(entry);
+      end
+    end
+  end
+
+  assign issue = |closable;
 
   // Close stage 1, partner and table lookup
   always_ff @(posedge i_clk) begin
@@ -381,6 +463,7 @@ module cbd_sorter_window
   // Close stage 2, flags, outcome, record and counts
   always_ff @(posedge i_clk) begin
     k2_index_r      <= k1_index_r;
+    k2_own_r        <= own_r[k1_index_r];
     k2_member_r     <= k1_member;
     k2_start_r      <= start_r[k1_index_r];
     k2_best_r       <= k1_best;
@@ -392,20 +475,21 @@ module cbd_sorter_window
     k2_accepted_r   <= k1_examined && i_accept[k1_low][k1_high];
   end
 
-  // Outcome from the flags earlier closes have set
+  // Oldest outcome, once every window that can hold its single has closed
   always_comb begin
-    if (paired_r[k2_index_r] || k2_accepted_r) begin
+    if (outcome_paired_r[outcome_head]) begin
       outcome = CNT_PAIRED;
-    end else if (geometry_r[k2_index_r] || k2_examined_r) begin
+    end else if (outcome_geometry_r[outcome_head]) begin
       outcome = CNT_GEOMETRY;
-    end else if (multiple_r[k2_index_r] || k2_multiple_r) begin
+    end else if (outcome_multiple_r[outcome_head]) begin
       outcome = CNT_MULTIPLE;
     end else begin
       outcome = CNT_UNPAIRED;
     end
     o_outcome = '0;
-    if (PROMPT && k2_valid_r) begin
-      o_outcome = make_event(outcome, k2_member_r.hit.module_id, k2_member_r.slot);
+    if (release_outcome) begin
+      o_outcome = make_event(outcome, outcome_module_r[outcome_head],
+                             outcome_slot_r[outcome_head]);
     end
   end
 
@@ -463,9 +547,9 @@ module cbd_sorter_window
                                 k2_member_r.hit.module_id, k2_member_r.slot, STAT_COUNT_W'(1));
   end
 
-  assign o_full      = (alloc_ptr_r - free_ptr_r) == PTR_W'(DEPTH);
-  assign o_open_full = counted_r[tail];
-  assign o_closing   = k1_valid_r || k2_valid_r || head_due;
+  assign o_full      = !(|vacant) || outcomes_full;
+  assign o_open_full = &counted_r;
+  assign o_closing   = k1_valid_r || k2_valid_r || (|close_waiting) || release_outcome;
   assign o_members   = member_r;
   assign o_starts    = start_r;
   assign o_live      = live_r;
@@ -485,9 +569,22 @@ module cbd_sorter_window
   a_tail_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_start) i_open |-> !live_r[tail]);
 
-  a_issue_live :
+  a_issue_due :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_start)
-      head_due |-> live_r[issue_index]);
+      issue |-> live_r[issue_index] && due_r[issue_index] && !issued_r[issue_index]);
+
+  // An open entry's outcome is still in the store and not yet closed
+  logic [DEPTH-1:0] own_closed;
+
+  always_comb begin
+    for (int entry = 0; entry < DEPTH; entry++) begin
+      own_closed[entry] = outcome_closed_r[own_r[entry]];
+    end
+  end
+
+  a_outcome_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_start)
+      PROMPT |-> (live_r & own_closed) == '0);
 
   a_close_live :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_start)
@@ -503,7 +600,6 @@ module cbd_sorter_window
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_start)
       (!k1_valid_r || !i_keep[k1_index_r]) && (!k2_valid_r || !i_keep[k2_index_r]));
 
-  // Entries are taken in turn, so the next one is the oldest and must have stopped counting
   a_open_not_counted :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_start)
       i_open |-> !counted_r[tail]);

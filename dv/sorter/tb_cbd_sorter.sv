@@ -5,6 +5,7 @@ module tb_cbd_sorter;
 
   localparam int NUM_LINKS = 32;
   localparam int WINDOW_DEPTH = 32;
+  localparam int OUTCOME_DEPTH = 2 * WINDOW_DEPTH;
   localparam int DELAY_DEPTH = 128;
   localparam int WATCHDOG_CYCLES = 3_000_000;
   localparam int CASE_CYCLES_MAX = 400_000;
@@ -62,6 +63,7 @@ module tb_cbd_sorter;
     single_s         best;
     int              candidates[$];
     int              pair_count;
+    bit              closed;
   endclass
 
   // Clock, reset and the unit
@@ -337,40 +339,63 @@ module tb_cbd_sorter;
         add_stat(STAT_MULTIPLES, m.s.module_id, m.s.slot, 1);
       end
       if (m.pair_count != 0) add_stat(kind, m.s.module_id, m.s.slot, m.pair_count);
-      if (is_prompt) begin
-        counter_e outcome;
-        if (paired.exists(m.s.id)) outcome = CNT_PAIRED;
-        else if (geometry.exists(m.s.id)) outcome = CNT_GEOMETRY;
-        else if (multiple.exists(m.s.id)) outcome = CNT_MULTIPLE;
-        else outcome = CNT_UNPAIRED;
-        add_event(1, outcome, m.s);
-      end
+      m.closed = 1'b1;
+    endfunction
+
+    function void release_outcome(Member m);
+      counter_e outcome;
+      if (paired.exists(m.s.id)) outcome = CNT_PAIRED;
+      else if (geometry.exists(m.s.id)) outcome = CNT_GEOMETRY;
+      else if (multiple.exists(m.s.id)) outcome = CNT_MULTIPLE;
+      else outcome = CNT_UNPAIRED;
+      add_event(1, outcome, m.s);
     endfunction
 
     function bit due(Member m, longint unsigned bound);
       return bound > m.start + longint'(m.window);
     endfunction
 
-    // Windows close oldest first, so one still open holds back those behind it
+    // Windows close as soon as they are due, in any order. A prompt outcome is counted once its
+    // own window and every older one have closed.
     function void close_delayed(longint unsigned bound);
-      while (delayed.size() != 0 && due(delayed[0], bound)) close(delayed.pop_front(), 1'b0);
+      Member open[$];
+      foreach (delayed[index]) begin
+        if (due(delayed[index], bound)) close(delayed[index], 1'b0);
+        else open.push_back(delayed[index]);
+      end
+      delayed = open;
+    endfunction
+
+    function void close_prompt(longint unsigned bound);
+      foreach (prompt[index]) begin
+        if (!prompt[index].closed && due(prompt[index], bound)) close(prompt[index], 1'b1);
+      end
+      while (prompt.size() != 0 && prompt[0].closed) release_outcome(prompt.pop_front());
     endfunction
 
     function void close_all(longint unsigned bound);
-      while (prompt.size() != 0 && due(prompt[0], bound)) close(prompt.pop_front(), 1'b1);
+      close_prompt(bound);
       close_delayed(bound);
     endfunction
 
+    function int open_prompts();
+      int count;
+      count = 0;
+      foreach (prompt[index]) count += int'(!prompt[index].closed);
+      return count;
+    endfunction
+
     // A window that ends before the next one starts is no longer open when that one is due. It
-    // still counts as open until then, even when W has passed and closed it, and as with the
-    // closes, one still open holds back those behind it.
+    // still counts as open until then, even when W has passed and closed it.
     function void move(longint unsigned standing);
       Member m;
+      longint unsigned still_open[$];
       m = line.pop_front();
       close_delayed(m.start);
-      while (delayed_ends.size() != 0 && delayed_ends[0] < m.start) begin
-        void'(delayed_ends.pop_front());
+      foreach (delayed_ends[index]) begin
+        if (delayed_ends[index] >= m.start) still_open.push_back(delayed_ends[index]);
       end
+      delayed_ends = still_open;
       if (delayed_ends.size() == WINDOW_DEPTH) begin
         add_event(2, CNT_DELAY_SKIP, m.s);
       end else begin
@@ -442,11 +467,12 @@ module tb_cbd_sorter;
       end
 
       while (line.size() != 0 && line[0].start <= x.t) move(previous);
-      // Prompt windows that end before x are no longer open when it arrives
-      while (prompt.size() != 0 && due(prompt[0], x.t)) close(prompt.pop_front(), 1'b1);
+      // Prompt windows that end before x are no longer open when it arrives. Outcomes still
+      // waiting for an older window fill the outcome store only after WINDOW decreases.
+      close_prompt(x.t);
       take(x);
 
-      if (prompt.size() == WINDOW_DEPTH) begin
+      if (open_prompts() == WINDOW_DEPTH || prompt.size() == OUTCOME_DEPTH) begin
         add_event(0, CNT_WINDOW_FULL, x);
       end else begin
         m        = new;
@@ -780,23 +806,25 @@ module tb_cbd_sorter;
   endfunction
 
   // Hazards the cases must reach, counted in cycles over the whole run
-  localparam int HAZARDS = 15;
+  localparam int HAZARDS = 16;
   string hazard_names[HAZARDS] = '{
       "delayed window moved in", "delayed window buffer full", "delay line full",
       "delayed window out of order", "prompt window full", "wait for a prompt close",
       "wait for a delayed close", "second due delayed window", "pair count spilled",
       "share held for the port", "close held for record room", "stream era stepped",
-      "apply marker left", "close held for a queued record", "earlier single moved to store"};
+      "apply marker left", "close held for a queued record", "earlier single moved to store",
+      "outcome store full"};
   int hazard_cycles[HAZARDS];
   logic [HAZARDS-1:0] hazard_now;
 
   assign hazard_now = {
+      u_dut.final_join && u_dut.u_prompt.outcomes_full,
       |u_dut.u_records.moving,
-      (u_dut.u_prompt.head_due && u_dut.prompt_keep[u_dut.u_prompt.issue_index]) ||
-          (u_dut.u_delayed.head_due && u_dut.delayed_keep[u_dut.u_delayed.issue_index]),
+      (|(u_dut.u_prompt.close_waiting & u_dut.prompt_keep)) ||
+          (|(u_dut.u_delayed.close_waiting & u_dut.delayed_keep)),
       u_dut.marker_emit && u_dut.w_item_r.kind == ITEM_APPLY,
       u_dut.w_advance && u_dut.w_item_r.era_wmark != u_dut.w_item_r.era_before,
-      u_dut.u_prompt.head_due && !u_dut.close_room,
+      (|u_dut.u_prompt.close_waiting) && !u_dut.close_room,
       u_dut.stats_busy,
       u_dut.u_prompt.spill || u_dut.u_delayed.spill,
       u_dut.move && u_dut.head_due[1],
@@ -1057,6 +1085,39 @@ module tb_cbd_sorter;
     end
     stim.finish();
     run_case(20);
+  endtask
+
+  // After WINDOW shrinks, the window of e ends behind 31 older open ones. Single f comes after e's
+  // prompt window and its delayed window start after e's delayed window, so both find e's window
+  // ended and open their own.
+  task automatic case_shorter_window();
+    longint unsigned t;
+    stim = new("shorter_window", plain_settings(1024, 2000, POLICY_DISCARD), ORIGIN, 67);
+    t = ORIGIN + 10;
+    for (int index = 0; index < WINDOW_DEPTH - 1; index++) begin
+      stim.single(t - 10, (index + 2) % NUM_LINKS);
+    end
+    stim.apply(t, plain_settings(1, 1990, POLICY_DISCARD));
+    stim.single(t, 0);
+    stim.single(t + 5, 1);
+    stim.finish();
+    run_case(0);
+  endtask
+
+  // One long window and then short ones five units apart. The short windows end at once, but
+  // their outcomes wait for the long one, so the 64th arrival finds the outcome store full.
+  task automatic case_outcome_store();
+    longint unsigned t;
+    stim = new("outcome_store", plain_settings(1024, DELAY_250NS, POLICY_HIGHEST), ORIGIN, 69);
+    t = ORIGIN;
+    stim.single(t, 3);
+    stim.apply(t + 1, plain_settings(1, DELAY_250NS, POLICY_HIGHEST));
+    for (int index = 0; index < OUTCOME_DEPTH + 4; index++) begin
+      stim.single(t + 1 + longint'(index * 5), index % NUM_LINKS);
+    end
+    stim.single(t + 1030, 5);
+    stim.finish();
+    run_case(0);
   endtask
 
   task automatic case_all_pairs_16ns();
@@ -1382,6 +1443,8 @@ module tb_cbd_sorter;
     case_prompt_edge();
     case_line_full();
     case_delay_decrease();
+    case_shorter_window();
+    case_outcome_store();
     case_all_pairs_16ns();
     case_rejects();
     case_spill();
