@@ -42,14 +42,14 @@ Random sweeps
 Every scenario keeps its own seeds, so the suite draws the same traffic on every run. For a random
 regression outside the suite, ``gen_stim.py`` reads two environment variables. ``CBD_SEED=n`` adds 1000 n
 to the ``seed`` line, to every ``seed=`` of the ``poisson`` and ``dense`` commands and to the seed of the
-``mem`` line. The scenario is otherwise unchanged. ``CBD_KNOBS=1`` also draws from the same seed a factor
-of 0.25 to 1 on every traffic rate, the upper end of the lateness range (for spans that give no
-``lateness=`` of their own), ``WINDOW``, ``DELAY`` and ``POLICY`` in every ``set`` line, and memory stalls
-of 1 to 50 % of cycles. The drawn values are written in a comment near the top of the stimulus. Knobs
-suit only the scenarios whose checks do not depend on their settings (``poisson_basic_*``,
-``dma_backpressure_*``, ``stop_rerun``, ``reset_midtraffic``, ``silent_midframe`` and ``lagging_link``).
-A scenario with directed words placed around a window or a delay will fail under knobs for reasons of
-its own.
+``mem`` line, so resets placed with ``spread=`` move too. The scenario is otherwise unchanged.
+``CBD_KNOBS=1`` also draws from the same seed a factor of 0.25 to 1 on every traffic rate, the upper end
+of the lateness range (for spans that give no ``lateness=`` of their own), ``WINDOW``, ``DELAY`` and
+``POLICY`` in every ``set`` line, and memory stalls of 1 to 50 % of cycles. The drawn values are written
+in a comment near the top of the stimulus. Knobs suit only the scenarios whose checks do not depend on
+their settings (``poisson_basic_*``, ``dma_backpressure_*``, ``stop_rerun``, ``reset_midtraffic``,
+``silent_midframe`` and ``lagging_link``). A scenario with directed words placed around a window or a
+delay will fail under knobs for reasons of its own.
 
 We run one seed at a time and keep the files of every failure, since the next run overwrites them.
 
@@ -160,6 +160,9 @@ cycle and ``S`` is ``FRAME_START`` of the current run, with ``u=`` adding time u
      - Shadow writes, ``APPLY_TIME`` and ``COMMAND.ARM``
    * - ``time_load <cycle> <ticks>``, ``time_set``, ``sync <cycle> [load]``
      - Time base loads. ``load`` tells the generator that the pulse loads the time base
+   * - ``reset <cycle> <cycles> [spread=<cycles>]``
+     - ``i_rst_n`` low for the given number of cycles. With ``spread`` the reset begins in a cycle drawn
+       from ``cycle`` to ``cycle`` + ``spread`` by the scenario seed and the given cycle
    * - ``write``, ``read``
      - One access. A write may give the expected response and ``strobe=``. A read may give the expected
        value, or ``mask/value``
@@ -341,8 +344,9 @@ ring kept arrival stamps, it rose in cycle 6,734, ``FLUSH_TIMEOUT`` after the la
 
 A burst is not timed when its oldest record, or the sixteenth record from it, could stand for more than
 one handed record (equal records of which some were lost), when a write to ``FLUSH_TIMEOUT`` or an error
-response falls between its oldest record and its issue, or when the model leaves the ring layout open.
-The log gives the bursts placed and timed, the turns checked and every such case.
+response falls between its oldest record and its issue, when a reset cut its data before the last beat,
+or when the model leaves the ring layout open. The log gives the bursts placed and timed, the turns
+checked and every such case.
 
 Interrupt level
 ~~~~~~~~~~~~~~~
@@ -595,7 +599,8 @@ What is checked
        pairs formed, per frame, or over all frames when a bus error was forced
    * - Frame records
      - Every field of every record in order: header, times record, 19 counters per module, five global
-       counters and trailer, reserved bits zero
+       counters and trailer, reserved bits zero. A frame whose records were not yet due when a reset
+       ended its run may stop after any record, because reset empties the DMA
    * - Outcomes 0 to 10, delay skips, ASIC dead ticks, statistics 16 to 19
      - Exact, and items 0 to 10 summed over the modules must equal the singles counted in the frame
    * - Corrected statistics
@@ -686,6 +691,10 @@ Every scenario runs on the small build unless marked large.
        and interrupt, ``DMA_ERROR_CLEAR`` and recovery
    * - ``reset_midtraffic``
      - Reset while the detectors keep driving, a read in the first cycle after reset, a second run
+   * - ``reset_one_cycle``
+     - One-cycle resets at seeded random cycles under traffic with every interrupt enabled: one in a
+       run after an earlier run of the same reset period has stopped, and three from 0 to 300 cycles
+       after the ``ENABLE`` = 0 write, one of them inside frame 0. A last run checks the block after them
    * - ``reset_first_cycle``
      - Reset with bursts outstanding, forced by holding the write responses back for 2000 cycles
        before it, with the memory stalling 70% of cycles, link words in the last

@@ -494,7 +494,9 @@ class Checker:
         links = self.stim.links
         total = cbd_model.frames_record_count(links)
         name = f"run {frame.run} frame {frame.index}"
-        if len(records) != total and not self.short_frames:
+        # Reset empties the DMA, so a frame not yet due at a reset can be cut after any record
+        cut = not frame.required and self.model.result_of(frame).run.ended_by_reset
+        if len(records) != total and not self.short_frames and not (cut and len(records) < total):
             self.failures.append(f"{name}: {len(records)} records, expected {total}")
         header = records[0]
         if bits_of(header, 84, 84) != int(frame.truncated):

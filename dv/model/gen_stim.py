@@ -222,6 +222,8 @@ class Generator:
         for number, words in self.lines:
             if words[0] not in ("reset", "time_load", "sync"):
                 continue
+            if words[0] == "reset":
+                words[1] = str(self.reset_start(words))
             cycle = int(words[1], 0)
             if words[0] == "reset":
                 self.time_events.append((cycle + int(words[2], 0), "reset", 0))
@@ -239,6 +241,16 @@ class Generator:
         if self.end is None:
             raise ScenarioError(f"{self.name}.scn: no end")
         return self.text()
+
+    def reset_start(self, words):
+        """First reset cycle, drawn under spread= from the scenario seed and the cycle given."""
+        cycle = int(words[1], 0)
+        options = dict(word.split("=", 1) for word in words if "=" in word)
+        if "spread" not in options:
+            return cycle
+        seed = next((int(other[1], 0) for _, other in self.lines if other[0] == "seed"), self.seed)
+        rng = np.random.default_rng([self.reseed(seed), cycle])
+        return cycle + int(rng.integers(0, int(options["spread"], 0) + 1))
 
     def pending_time_set(self, number):
         """TIME_SET as the scenario last set it before this line."""
