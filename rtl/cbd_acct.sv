@@ -187,6 +187,8 @@ module cbd_acct
   a_stop_bank_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_start) o_stop_cut && $past(
       o_stop_cut
+  ) && $past(
+      i_rst_n
   ) |-> $stable(
       o_stop_bank
   ));

@@ -714,6 +714,8 @@ module cbd_acct_sequencer
       view_running_r
   ) && view_index_r != $past(
       view_index_r
+  ) && $past(
+      i_rst_n
   ) |-> view_index_r == $past(
       view_index_r
   ) + FRAME_IDX_W'(1) && view_start_r == $past(
@@ -723,6 +725,8 @@ module cbd_acct_sequencer
   a_closing_after_insert :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(
       closing_r
+  ) && $past(
+      i_rst_n
   ) |-> $past(
       i_close_inserted
   ));
@@ -745,7 +749,11 @@ module cbd_acct_sequencer
       cut_r && view_running_r && view_last_r |-> view_stop_r == stop_time_r);
 
   a_cut_after_stop :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(cut_r) |-> now_cut_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(
+      cut_r
+  ) && $past(
+      i_rst_n
+  ) |-> now_cut_r);
 
   a_start_while_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

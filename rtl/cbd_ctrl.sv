@@ -234,6 +234,8 @@ module cbd_ctrl
   a_armed_shadow_stable :
   assert property (disable iff (!i_rst_n) o_armed && $past(
       o_armed
+  ) && $past(
+      i_rst_n
   ) |-> $stable(
       o_shadow_set
   ) && $stable(
@@ -243,7 +245,7 @@ module cbd_ctrl
   ));
 
   a_stop_time_held :
-  assert property (disable iff (!i_rst_n) !o_stop |-> $stable(o_stop_time));
+  assert property (disable iff (!i_rst_n) !o_stop && $past(i_rst_n) |-> $stable(o_stop_time));
 `endif
 
 endmodule

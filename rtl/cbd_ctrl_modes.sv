@@ -276,7 +276,11 @@ module cbd_ctrl_modes
   assert property (disable iff (!i_rst_n) o_armed |-> run_r || stopping_r);
 
   a_apply_after_marker :
-  assert property (disable iff (!i_rst_n) o_applied |-> $past(inserted_seen_r || i_apply_inserted));
+  assert property (disable iff (!i_rst_n) o_applied && $past(
+      i_rst_n
+  ) |-> $past(
+      inserted_seen_r || i_apply_inserted
+  ));
 `endif
 
 endmodule

@@ -704,6 +704,8 @@ module cbd_ctrl_regs
   a_locked_shadow_stable :
   assert property (disable iff (!i_rst_n) i_locked && $past(
       i_locked
+  ) && $past(
+      i_rst_n
   ) |-> $stable(
       shadow_r
   ) && $stable(

@@ -208,7 +208,9 @@ module cbd_serial_mult #(
   ));
 
   a_done_after_add :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_done |-> $past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_done && $past(
+      i_rst_n
+  ) |-> $past(
       phase_r == PHASE_ADD
   ) && !o_busy);
 `endif
