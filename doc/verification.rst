@@ -515,6 +515,14 @@ a run after a time load widens the expected range. DMA stall ticks are counted t
 testbench's ``dma_stall`` lines. The stop time, and so the end of the last frame, is taken from the length
 of the truncated frame before its ticks are counted.
 
+A reset ends the run and empties the block, so only what reached the host before it is compared, and
+a frame is required only when its records had time to settle before the reset. A stop write followed
+by a reset more than 12 cycles later has taken effect, so the run keeps its truncated last frame, and its
+records are compared as far as they were written. For a reset that comes sooner the model takes the run
+as not stopped, which changes no record the host can have by then. The testbench drops a register
+access that a reset cut before its response, and the checker takes a missing access as cut when a
+reset began between its cycle and the issue of the next access that completed.
+
 The directives of the stop, reset and long-frame scenarios work as follows. ``run_total`` requires items
 0 to 10 over every frame of a run to equal the singles that the link ports took in that run, counted
 from the stimulus and the refused words. ``accept_first`` requires every register access issued in the first cycle after a reset to be taken in

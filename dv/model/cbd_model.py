@@ -474,6 +474,12 @@ class Run:
     def key(self):
         return (self.segment, self.start)
 
+    @property
+    def stopped(self):
+        """The stop took effect. A reset after that only cuts the stop short."""
+        return self.stop is not None and (not self.ended_by_reset
+                                          or self.end > self.stop + WRITE_EFFECT)
+
     def local(self, cycle):
         return cycle + self.offset
 
@@ -1649,7 +1655,7 @@ class Model:
         late, stream = self._merge(run, ingress, watermark)
         result.late, result.stream = late, stream
         held = []
-        if run.stop is not None and not run.ended_by_reset:
+        if run.stopped:
             # Singles at or past the close point of the last frame never leave the merge
             close_low, close_high = (tick * UNITS_PER_TICK + CLOSE_DELAY
                                      for tick in run.stop_ticks())
@@ -1845,7 +1851,7 @@ class Model:
     def _stop_seen(self, run, taken):
         """The first cycle with TREADY low after a stop write, where a link took a word in the
         cycle before and had its next word refused from that cycle."""
-        if run.stop is None or run.ended_by_reset:
+        if not run.stopped:
             return None
         if any(abs(when - run.stop) <= 2 * WRITE_EFFECT for when, _ in run.link_enable[1:]):
             return None
@@ -1856,7 +1862,7 @@ class Model:
     def _frames(self, result):
         run, table, watermark = result.run, result.table, result.watermark
         segment_end = self._segment_end(run)
-        if run.stop is not None and not run.ended_by_reset:
+        if run.stopped:
             low, high = run.stop_ticks()
             last = table.index(low * UNITS_PER_TICK)
             if table.index(high * UNITS_PER_TICK) != last:
@@ -1875,7 +1881,7 @@ class Model:
             settings = table.settings(index)
             frame = Frame(run=run.number, index=index, start=start, settings=settings,
                           length=(settings.frame_length, settings.frame_length))
-            if run.stop is not None and index == last and not run.ended_by_reset:
+            if run.stopped and index == last:
                 low, high = run.stop_ticks()
                 frame.truncated = True
                 frame.length = (max(low - start, 0), max(high - start, 0))
@@ -2033,7 +2039,7 @@ class Model:
         for result in self.results:
             for pair in result.pairs:
                 index = result.table.index(pair.a.time)
-                if result.run.stop is not None and not result.run.ended_by_reset:
+                if result.run.stopped:
                     index = min(index, len(result.frames) - 1)
                 frame = result.frames[index] if 0 <= index < len(result.frames) else None
                 listed.append((pair.record(), frame, bool(frame and frame.required)))

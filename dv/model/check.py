@@ -159,8 +159,15 @@ class Checker:
         matched = {}
         pending = list(self.stim.accesses)
         host = 0
+        cut = 0
         for entry in self.observed.registers:
             kind, _, address = entry[0], entry[1], entry[2]
+            # The testbench drops an access that a reset cut before its response
+            while pending and (kind, address) not in HOST_POINTERS and \
+                    not (pending[0].kind == kind and pending[0].address == address) and \
+                    any(pending[0].cycle < start <= entry[1] for start, _ in self.stim.resets):
+                pending.pop(0)
+                cut += 1
             if pending and pending[0].kind == kind and pending[0].address == address:
                 matched[pending.pop(0).index] = entry
             elif (kind, address) in HOST_POINTERS:
@@ -174,6 +181,8 @@ class Checker:
                                  f"0x{access.address:x} at {access.cycle}) never completed")
         if host:
             self.info.append(f"{host} host pointer accesses skipped")
+        if cut:
+            self.info.append(f"{cut} register accesses cut by reset")
         return matched
 
     def check_registers(self):

@@ -292,6 +292,16 @@ class Ports(unittest.TestCase):
         self.assertEqual([control.port_state(cycle, 0) for cycle in (9999, 10000, 10015, 10016)],
                          [True, False, False, False])
 
+    def test_stop_cut_short_by_reset(self):
+        # The stop at 25000 falls in frame 1. A reset after the write bracket leaves it truncated.
+        words = [(cycle, 0, heartbeat(cycle)) for cycle in range(1000, 29000, 64)]
+        for reset, stopped in ((25100, True), (25005, False)):
+            stim = run_stim(words, ["reg 25000 W 16 0", f"reset {reset} 1"])
+            result = cbd_model.Model(stim).results[0]
+            self.assertEqual(result.run.stopped, stopped)
+            self.assertEqual([frame.truncated for frame in result.frames][1], stopped)
+            self.assertEqual(len(result.frames) == 2, stopped)
+
     def test_dma_stall_by_local_time(self):
         words = [(cycle, 0, heartbeat(cycle)) for cycle in range(1000, 29000, 64)]
         model = cbd_model.Model(run_stim(words))
