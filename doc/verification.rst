@@ -134,6 +134,13 @@ testbench and the frame counter agree), and one single is dropped as ``overflow`
 its pairs one short. The specification rates the large build at 256 Mcps but does not say under which
 settings no single may be lost, so we report it as a missed rate rather than a wrong count.
 
+``reset_one_cycle`` was swept without knobs at seeds 1 to 60, and every seed passes except 29, which is
+kept as the known-failing ``reset_one_cycle_seed29``. In its last run link 1 takes a heartbeat and then a
+single in the two cycles before its stop cycle. The single lies 870 ticks before the stop time, but it
+never reaches the sorter and no drop or late event counts it, so frame 1 counts one single less than
+the ports took. The same single is lost when every reset of the scenario lasts 16 cycles, so the
+one-cycle resets do not cause it.
+
 Scenarios
 ---------
 
@@ -703,6 +710,9 @@ Every scenario runs on the small build unless marked large.
      - One-cycle resets at seeded random cycles under traffic with every interrupt enabled: one in a
        run after an earlier run of the same reset period has stopped, and three from 0 to 300 cycles
        after the ``ENABLE`` = 0 write, one of them inside frame 0. A last run checks the block after them
+   * - ``reset_one_cycle_seed29`` (known-failing)
+     - ``reset_one_cycle`` at sweep seed 29, where a single taken in the cycle before the stop cycle is
+       lost
    * - ``reset_first_cycle``
      - Reset with bursts outstanding, forced by holding the write responses back for 2000 cycles
        before it, with the memory stalling 70% of cycles, link words in the last
@@ -873,7 +883,7 @@ place.
    * - Run
      - Result
    * - ``dv/model/test_model.py``
-     - 27 cases pass
+     - 28 cases pass
    * - The tests of ``dv/tests.txt`` (``make test``, and again under ``make coverage``)
      - 111 pass. ``stress_all_4ns_seed3`` is known-failing (a link FIFO overflows behind a sorter backlog)
    * - ``full_frames_large`` (``make full-frames``)
