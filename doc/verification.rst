@@ -351,9 +351,9 @@ ring kept arrival stamps, it rose in cycle 6,734, ``FLUSH_TIMEOUT`` after the la
 
 A burst is not timed when its oldest record, or the sixteenth record from it, could stand for more than
 one handed record (equal records of which some were lost), when a write to ``FLUSH_TIMEOUT`` or an error
-response falls between its oldest record and its issue, when a reset cut its data before the last beat,
-or when the model leaves the ring layout open. The log gives the bursts placed and timed, the turns
-checked and every such case.
+response falls between its oldest record and its issue, when a reset or the end of the simulation cut its
+data before WLAST, or when the model leaves the ring layout open. The log gives the bursts placed and
+timed, the turns checked and every such case.
 
 Interrupt level
 ~~~~~~~~~~~~~~~

@@ -345,8 +345,8 @@ class BusChecker:
     def _ready(self, burst, position, earliest, unique, handed, errors):
         """(decision cycle, rule, first cycle with 16 waiting) of a burst, or None."""
         if burst.last is None and len(burst.beats) < burst.length:
-            # A reset cut the data, so the records behind the last beat are not known
-            self.skipped["data cut by a reset"] += 1
+            # A reset or the end of the run cut the data, so the records behind it are not known
+            self.skipped["data cut before WLAST"] += 1
             return None
         if not burst.beats or not unique[position]:
             self.skipped["records matched ambiguously"] += 1
