@@ -53,14 +53,14 @@ Random sweeps
 Every scenario keeps its own seeds, so the suite draws the same traffic on every run. For a random
 regression outside the suite, ``gen_stim.py`` reads two environment variables. ``CBD_SEED=n`` adds 1000 n
 to the ``seed`` line, to every ``seed=`` of the ``poisson`` and ``dense`` commands and to the seed of the
-``mem`` line. The scenario is otherwise unchanged. ``CBD_KNOBS=1`` also draws from the same seed a factor
-of 0.25 to 1 on every traffic rate, the upper end of the lateness range (for spans that give no
-``lateness=`` of their own), ``WINDOW``, ``DELAY`` and ``POLICY`` in every ``set`` line, and memory stalls
-of 1 to 50 % of cycles. The drawn values are written in a comment near the top of the stimulus. Knobs
-suit only the scenarios whose checks do not depend on their settings (``poisson_basic_*``,
-``dma_backpressure_*``, ``stop_rerun``, ``reset_midtraffic``, ``silent_midframe`` and ``lagging_link``).
-A scenario with directed words placed around a window or a delay will fail under knobs for reasons of
-its own.
+``mem`` line, so resets placed with ``spread=`` move too. The scenario is otherwise unchanged.
+``CBD_KNOBS=1`` also draws from the same seed a factor of 0.25 to 1 on every traffic rate, the upper end
+of the lateness range (for spans that give no ``lateness=`` of their own), ``WINDOW``, ``DELAY`` and
+``POLICY`` in every ``set`` line, and memory stalls of 1 to 50 % of cycles. The drawn values are written
+in a comment near the top of the stimulus. Knobs suit only the scenarios whose checks do not depend on
+their settings (``poisson_basic_*``, ``dma_backpressure_*``, ``stop_rerun``, ``reset_midtraffic``,
+``silent_midframe`` and ``lagging_link``). A scenario with directed words placed around a window or a
+delay will fail under knobs for reasons of its own.
 
 We run one seed at a time and keep the files of every failure, since the next run overwrites them.
 
@@ -149,6 +149,13 @@ The list-mode records found plus those counted lost fall 7 short of the 6,892 pa
 The specification rates the large build at 256 Mcps but does not say under which settings no single may
 be lost, so we report it as a missed rate rather than a wrong count.
 
+``reset_one_cycle`` was swept without knobs at seeds 1 to 60, and every seed passes except 29, which is
+kept as the known-failing ``reset_one_cycle_seed29``. In its last run link 1 takes a heartbeat and then a
+single in the two cycles before its stop cycle. The single lies 870 ticks before the stop time, but it
+never reaches the sorter and no drop or late event counts it, so frame 1 counts one single less than
+the ports took. The same single is lost when every reset of the scenario lasts 16 cycles, so the
+one-cycle resets do not cause it.
+
 Scenarios
 ---------
 
@@ -175,6 +182,9 @@ cycle and ``S`` is ``FRAME_START`` of the current run, with ``u=`` adding time u
      - Shadow writes, ``APPLY_TIME`` and ``COMMAND.ARM``
    * - ``time_load <cycle> <ticks>``, ``time_set``, ``sync <cycle> [load]``
      - Time base loads. ``load`` tells the generator that the pulse loads the time base
+   * - ``reset <cycle> <cycles> [spread=<cycles>]``
+     - ``i_rst_n`` low for the given number of cycles. With ``spread`` the reset begins in a cycle drawn
+       from ``cycle`` to ``cycle`` + ``spread`` by the scenario seed and the given cycle
    * - ``write``, ``read``
      - One access. A write may give the expected response and ``strobe=``. A read may give the expected
        value, or ``mask/value``
@@ -356,8 +366,9 @@ ring kept arrival stamps, it rose in cycle 6,734, ``FLUSH_TIMEOUT`` after the la
 
 A burst is not timed when its oldest record, or the sixteenth record from it, could stand for more than
 one handed record (equal records of which some were lost), when a write to ``FLUSH_TIMEOUT`` or an error
-response falls between its oldest record and its issue, or when the model leaves the ring layout open.
-The log gives the bursts placed and timed, the turns checked and every such case.
+response falls between its oldest record and its issue, when a reset or the end of the simulation cut its
+data before WLAST, or when the model leaves the ring layout open. The log gives the bursts placed and
+timed, the turns checked and every such case.
 
 Interrupt level
 ~~~~~~~~~~~~~~~
@@ -541,6 +552,14 @@ shows. When W trails local time by more than a frame, as in ``lateness_long``, f
 time has entered it, and the count of a link that is silent then is left open between the two
 estimates of W. The log gives the counters decided to the tick and those left open this way.
 
+A reset ends the run and empties the block, so only what reached the host before it is compared, and
+a frame is required only when its records had time to settle before the reset. A stop write followed
+by a reset more than 12 cycles later has taken effect, so the run keeps its truncated last frame, and its
+records are compared as far as they were written. For a reset that comes sooner the model takes the run
+as not stopped, which changes no record the host can have by then. The testbench drops a register
+access that a reset cut before its response, and the checker takes a missing access as cut when a
+reset began between its cycle and the issue of the next access that completed.
+
 The directives of the stop, reset and long-frame scenarios work as follows. ``run_total`` requires items
 0 to 10 over every frame of a run to equal the singles that the link ports took in that run, counted
 from the stimulus and the refused words. ``accept_first`` requires every register access issued in the first cycle after a reset to be taken in
@@ -628,7 +647,8 @@ What is checked
        pairs formed, per frame, or over all frames when a bus error was forced
    * - Frame records
      - Every field of every record in order: header, times record, 19 counters per module, five global
-       counters and trailer, reserved bits zero
+       counters and trailer, reserved bits zero. A frame whose records were not yet due when a reset
+       ended its run may stop after any record, because reset empties the DMA
    * - Outcomes 0 to 10, delay skips, ASIC dead ticks, statistics 16 to 19
      - Exact, and items 0 to 10 summed over the modules must equal the singles counted in the frame
    * - Corrected statistics
@@ -720,6 +740,13 @@ Every scenario runs on the small build unless marked large.
        and interrupt, ``DMA_ERROR_CLEAR`` and recovery
    * - ``reset_midtraffic``
      - Reset while the detectors keep driving, a read in the first cycle after reset, a second run
+   * - ``reset_one_cycle``
+     - One-cycle resets at seeded random cycles under traffic with every interrupt enabled: one in a
+       run after an earlier run of the same reset period has stopped, and three from 0 to 300 cycles
+       after the ``ENABLE`` = 0 write, one of them inside frame 0. A last run checks the block after them
+   * - ``reset_one_cycle_seed29`` (known-failing)
+     - ``reset_one_cycle`` at sweep seed 29, where a single taken in the cycle before the stop cycle is
+       lost
    * - ``reset_first_cycle``
      - Reset with bursts outstanding, forced by holding the write responses back for 2000 cycles
        before it, with the memory stalling 70% of cycles, link words in the last
@@ -900,6 +927,9 @@ place.
    * - Silent ticks, the same runs
      - 3,550 counters decided to the tick and equal to the model. 12 counters of ``lateness_long`` are
        left open by frames that W opens after local time has entered them
+     - 28 cases pass
+   * - The tests of ``dv/tests.txt`` (``make test``, and again under ``make coverage``)
+     - 111 pass. ``stress_all_4ns_seed3`` is known-failing (a link FIFO overflows behind a sorter backlog)
    * - ``full_frames_large`` (``make full-frames``)
      - Passes: four frames (three closed by W and the truncated one), 778,369 singles counted, decision
        latency 880 cycles against the bound of 1201

@@ -475,6 +475,12 @@ class Run:
     def key(self):
         return (self.segment, self.start)
 
+    @property
+    def stopped(self):
+        """The stop took effect. A reset after that only cuts the stop short."""
+        return self.stop is not None and (not self.ended_by_reset
+                                          or self.end > self.stop + WRITE_EFFECT)
+
     def local(self, cycle):
         return cycle + self.offset
 
@@ -1659,7 +1665,7 @@ class Model:
         late, stream = self._merge(run, ingress, watermark)
         result.late, result.stream = late, stream
         held = []
-        if run.stop is not None and not run.ended_by_reset:
+        if run.stopped:
             # Singles at or past the close point of the last frame never leave the merge
             close_low, close_high = (tick * UNITS_PER_TICK + CLOSE_DELAY
                                      for tick in run.stop_ticks())
@@ -1856,7 +1862,7 @@ class Model:
     def _stop_seen(self, run, taken):
         """The first cycle with TREADY low after a stop write, where a link took a word in the
         cycle before and had its next word refused from that cycle."""
-        if run.stop is None or run.ended_by_reset:
+        if not run.stopped:
             return None
         if any(abs(when - run.stop) <= 2 * WRITE_EFFECT for when, _ in run.link_enable[1:]):
             return None
@@ -1867,7 +1873,7 @@ class Model:
     def _frames(self, result):
         run, table, watermark = result.run, result.table, result.watermark
         segment_end = self._segment_end(run)
-        if run.stop is not None and not run.ended_by_reset:
+        if run.stopped:
             low, high = run.stop_ticks()
             last = table.index(low * UNITS_PER_TICK)
             if table.index(high * UNITS_PER_TICK) != last:
@@ -1886,7 +1892,7 @@ class Model:
             settings = table.settings(index)
             frame = Frame(run=run.number, index=index, start=start, settings=settings,
                           length=(settings.frame_length, settings.frame_length))
-            if run.stop is not None and index == last and not run.ended_by_reset:
+            if run.stopped and index == last:
                 low, high = run.stop_ticks()
                 frame.truncated = True
                 frame.length = (max(low - start, 0), max(high - start, 0))
@@ -2133,7 +2139,7 @@ class Model:
         for result in self.results:
             for pair in result.pairs:
                 index = result.table.index(pair.a.time)
-                if result.run.stop is not None and not result.run.ended_by_reset:
+                if result.run.stopped:
                     index = min(index, len(result.frames) - 1)
                 frame = result.frames[index] if 0 <= index < len(result.frames) else None
                 listed.append((pair.record(), frame, bool(frame and frame.required)))

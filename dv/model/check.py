@@ -176,8 +176,15 @@ class Checker:
         matched = {}
         pending = list(self.stim.accesses)
         host = 0
+        cut = 0
         for entry in self.observed.registers:
             kind, _, address = entry[0], entry[1], entry[2]
+            # The testbench drops an access that a reset cut before its response
+            while pending and (kind, address) not in HOST_POINTERS and \
+                    not (pending[0].kind == kind and pending[0].address == address) and \
+                    any(pending[0].cycle < start <= entry[1] for start, _ in self.stim.resets):
+                pending.pop(0)
+                cut += 1
             if pending and pending[0].kind == kind and pending[0].address == address:
                 matched[pending.pop(0).index] = entry
             elif (kind, address) in HOST_POINTERS:
@@ -191,6 +198,8 @@ class Checker:
                                  f"0x{access.address:x} at {access.cycle}) never completed")
         if host:
             self.info.append(f"{host} host pointer accesses skipped")
+        if cut:
+            self.info.append(f"{cut} register accesses cut by reset")
         return matched
 
     def check_registers(self):
@@ -542,7 +551,9 @@ class Checker:
         links = self.stim.links
         total = cbd_model.frames_record_count(links)
         name = f"run {frame.run} frame {frame.index}"
-        if len(records) != total and not self.short_frames:
+        # Reset empties the DMA, so a frame not yet due at a reset can be cut after any record
+        cut = not frame.required and self.model.result_of(frame).run.ended_by_reset
+        if len(records) != total and not self.short_frames and not (cut and len(records) < total):
             self.failures.append(f"{name}: {len(records)} records, expected {total}")
         header = records[0]
         if bits_of(header, 84, 84) != int(frame.truncated):
