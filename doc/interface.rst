@@ -466,8 +466,9 @@ the block. A pair counts in the frame of its earlier single. ASIC dead ticks cou
 heartbeat's time. Busy ticks (FIFO-full, silent, sorter stall and DMA stall) count in the frame that
 contains the local time of their cycle, as set out under busy ticks below.
 
-Two frames are open at a time. Frames 0 and 1 are open from the first cycle in which TREADY is high after the
-start, so a word taken in that cycle is counted like any later one. Frame k closes in two steps. When W passes
+Two frames are open at a time. Frames 0 and 1 are open from the first cycle after the start takes effect,
+in which TREADY of the enabled links rises, so a word taken in that cycle is counted like any later one,
+and so is a busy tick of a run with no link enabled. Frame k closes in two steps. When W passes
 B(k+1) + the close delay (32767 + 1024 + 1 time units, which is the largest ``DELAY`` plus the largest
 ``WINDOW``), frame k stops taking events. Any later event whose time lies in frame k or earlier (stale), or at
 or after B(k+2) (ahead), is counted under ``range`` in the nearest open frame. When everything before the
