@@ -52,6 +52,9 @@ module cbd_ctrl
     // Settings and apply
     output acq_set_t                                   o_shadow_set,
     output logic        [NUM_LINKS-1:0][NUM_LINKS-1:0] o_shadow_accept,
+    output logic                                       o_arm_req,
+    input  logic                                       i_arm_answer,
+    input  logic                                       i_arm_ok,
     output logic                                       o_armed,
     output tick_t                                      o_apply_time,
     input  logic                                       i_apply_inserted,
@@ -96,7 +99,7 @@ module cbd_ctrl
   logic              stop_req;
   logic              arm_req;
   logic              start_ok;
-  logic              arm_ok;
+  logic              arm_allowed;
   logic              locked;
   logic              applied;
 
@@ -158,7 +161,9 @@ module cbd_ctrl
       .o_stop_req       (stop_req),
       .o_arm_req        (arm_req),
       .i_start_ok       (start_ok),
-      .i_arm_ok         (arm_ok),
+      .i_arm_allowed    (arm_allowed),
+      .i_arm_answer     (i_arm_answer),
+      .i_arm_ok         (i_arm_ok),
       .i_run            (o_run),
       .i_start          (o_start),
       .i_stopping       (o_stopping),
@@ -196,20 +201,21 @@ module cbd_ctrl
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
       .i_now           (i_now),
-      .i_wmark         (i_wmark),
       .i_shadow_set    (o_shadow_set),
-      .i_apply_time    (o_apply_time),
       .i_start_req     (start_req),
       .i_stop_req      (stop_req),
       .i_arm_req       (arm_req),
       .o_start_ok      (start_ok),
-      .o_arm_ok        (arm_ok),
+      .o_arm_allowed   (arm_allowed),
       .o_run           (o_run),
       .o_start         (o_start),
       .o_stop          (o_stop),
       .o_stop_time     (o_stop_time),
       .o_stopping      (o_stopping),
       .i_stopped       (i_stopped),
+      .o_arm_req       (o_arm_req),
+      .i_arm_answer    (i_arm_answer),
+      .i_arm_ok        (i_arm_ok),
       .o_armed         (o_armed),
       .o_locked        (locked),
       .i_apply_inserted(i_apply_inserted),

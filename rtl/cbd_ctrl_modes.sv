@@ -1,7 +1,8 @@
 // Acquisition modes: start, stop and the armed shadow set. The register file asks for a start, a
-// stop or an arm only when our o_start_ok or o_arm_ok allowed it, so every refusal is decided
-// there and answered with SLVERR. The time checks run continuously on registered copies, and a
-// request sees them at least three cycles after the last register write.
+// stop or an arm only when our o_start_ok or o_arm_allowed allowed it. The time and set checks
+// run continuously on registered copies, and a request sees them at least three cycles after the
+// last register write. An allowed arm is passed on to the merge root, which takes or refuses it
+// against its own W, and we follow its answer.
 module cbd_ctrl_modes
   import cbd_pkg::*;
 #(
@@ -10,19 +11,17 @@ module cbd_ctrl_modes
     input logic     i_clk,
     input logic     i_rst_n,
     input tick_t    i_now,
-    input time_t    i_wmark,
     // The checks read the limits, the frame length and FRAME_START of the set
     /* verilator lint_off UNUSEDSIGNAL */
     input acq_set_t i_shadow_set,
     /* verilator lint_on UNUSEDSIGNAL */
-    input tick_t    i_apply_time,
 
     // Requests from the register file
     input  logic i_start_req,
     input  logic i_stop_req,
     input  logic i_arm_req,
     output logic o_start_ok,
-    output logic o_arm_ok,
+    output logic o_arm_allowed,
 
     // Run
     output logic  o_run,
@@ -33,6 +32,9 @@ module cbd_ctrl_modes
     input  logic  i_stopped,
 
     // Apply
+    output logic o_arm_req,
+    input  logic i_arm_answer,
+    input  logic i_arm_ok,
     output logic o_armed,
     output logic o_locked,
     input  logic i_apply_inserted,
@@ -52,8 +54,9 @@ module cbd_ctrl_modes
   localparam int SETTLE_CYCLES = 8;
   localparam int SETTLE_W = $clog2(SETTLE_CYCLES + 1);
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     ARM_IDLE,
+    ARM_ASK,
     ARM_ARMED,
     ARM_SETTLE,
     ARM_LATE
@@ -63,12 +66,9 @@ module cbd_ctrl_modes
   logic                      set_valid_r;
   tick_t                     start_now_r;
   tick_t                     next_now_r;
-  time_t                     wmark_r;
   logic                      start_behind;
-  logic                      apply_later;
   /* verilator lint_off UNUSEDSIGNAL */
   logic                      start_equal;
-  logic                      apply_equal;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Run
@@ -81,6 +81,7 @@ module cbd_ctrl_modes
 
   // Apply
   arm_state_e                arm_state_r;
+  logic                      arm_req_r;
   logic       [SETTLE_W-1:0] settle_r;
   logic                      inserted_seen_r;
   logic                      apply_seen_r;
@@ -104,11 +105,10 @@ module cbd_ctrl_modes
     end
   end
 
-  // Local time ahead, and W
+  // Local time ahead
   always_ff @(posedge i_clk) begin
     start_now_r <= i_now + START_LEAD;
     next_now_r  <= i_now + TICK_W'(2);
-    wmark_r     <= i_wmark;
   end
 
   cbd_time_cmp #(
@@ -122,20 +122,9 @@ module cbd_ctrl_modes
       .o_equal (start_equal)
   );
 
-  cbd_time_cmp #(
-      .WIDTH(TIME_W)
-  ) u_apply_cmp (
-      .i_clk   (i_clk),
-      .i_en    (1'b1),
-      .i_a     (wmark_r),
-      .i_b     ({i_apply_time, SUBTICK_W'(0)}),
-      .o_before(apply_later),
-      .o_equal (apply_equal)
-  );
-
   assign o_start_ok = !run_r && !start_r && !stopping_r && arm_state_r == ARM_IDLE && set_valid_r
       && !start_behind;
-  assign o_arm_ok = run_r && arm_state_r == ARM_IDLE && set_valid_r && apply_later;
+  assign o_arm_allowed = run_r && arm_state_r == ARM_IDLE && set_valid_r;
 
   // Start and stop
   assign run_end = i_stopped && stopping_r;
@@ -185,6 +174,7 @@ module cbd_ctrl_modes
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       arm_state_r     <= ARM_IDLE;
+      arm_req_r       <= 1'b0;
       settle_r        <= '0;
       inserted_seen_r <= 1'b0;
       apply_seen_r    <= 1'b0;
@@ -192,6 +182,7 @@ module cbd_ctrl_modes
       applied_r       <= 1'b0;
     end else begin
       applied_r       <= 1'b0;
+      arm_req_r       <= i_arm_req;
       inserted_seen_r <= inserted;
       apply_seen_r    <= apply_seen;
       bind_seen_r     <= bind_seen;
@@ -199,7 +190,14 @@ module cbd_ctrl_modes
       case (arm_state_r)
         ARM_IDLE: begin
           if (i_arm_req) begin
-            arm_state_r     <= ARM_ARMED;
+            arm_state_r <= ARM_ASK;
+          end
+        end
+
+        // The root holds W at APPLY_TIME from the cycle it takes the arm
+        ARM_ASK: begin
+          if (i_arm_answer) begin
+            arm_state_r     <= i_arm_ok ? ARM_ARMED : ARM_IDLE;
             inserted_seen_r <= 1'b0;
             apply_seen_r    <= 1'b0;
             bind_seen_r     <= 1'b0;
@@ -246,6 +244,7 @@ module cbd_ctrl_modes
     end
   end
 
+  assign o_arm_req = arm_req_r;
   assign o_armed   = arm_state_r == ARM_ARMED;
   assign o_locked  = arm_state_r != ARM_IDLE;
   assign o_applied = applied_r;
@@ -264,7 +263,10 @@ module cbd_ctrl_modes
   assert property (disable iff (!i_rst_n) i_stop_req |-> run_r);
 
   a_arm_allowed :
-  assert property (disable iff (!i_rst_n) i_arm_req |-> o_arm_ok);
+  assert property (disable iff (!i_rst_n) i_arm_req |-> o_arm_allowed);
+
+  a_answer_asked :
+  assert property (disable iff (!i_rst_n) i_arm_answer |-> arm_state_r == ARM_ASK);
 
   a_run_and_stopping_exclusive :
   assert property (disable iff (!i_rst_n) !(run_r && stopping_r));

@@ -2,7 +2,8 @@
 // counters and interrupts. A read is decoded in the cycle after its request and answered in the
 // next. A write is committed two cycles after its request, and every refusal (partial strobe,
 // unmapped or read-only offset, locked shadow, busy ring, refused start, arm or load) leaves the
-// registers untouched and answers SLVERR.
+// registers untouched and answers SLVERR. An arm that passes our checks is answered only once
+// the merge root has taken or refused it.
 module cbd_ctrl_regs
   import cbd_pkg::*;
 #(
@@ -35,6 +36,8 @@ module cbd_ctrl_regs
     output logic o_stop_req,
     output logic o_arm_req,
     input  logic i_start_ok,
+    input  logic i_arm_allowed,
+    input  logic i_arm_answer,
     input  logic i_arm_ok,
     input  logic i_run,
     input  logic i_start,
@@ -282,6 +285,8 @@ module cbd_ctrl_regs
   logic                                          stop_req;
   logic                                          arm_req;
   logic                                          arm_refused;
+  logic                                          arm_wait_r;
+  logic                                          arm_answer;
   logic                                          time_load;
   logic                                          error_clear;
   logic        [     NUM_IRQ-1:0]                irq_set;
@@ -423,7 +428,7 @@ module cbd_ctrl_regs
   assign o_rd_data  = rd_data_r;
   assign o_rd_error = rd_error_r;
 
-  // Write decode, and one cycle more so that the ARM check sees W of the cycle the write was taken
+  // Write decode, then commit a cycle later
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       wr_wait_r <= 1'b0;
@@ -485,9 +490,9 @@ module cbd_ctrl_regs
           if ((command & (command - 1'b1)) != '0) begin
             wr_error = 1'b1;
           end else if (wr_data_r[CMD_ARM]) begin
-            arm_req     = i_arm_ok;
-            arm_refused = !i_arm_ok;
-            wr_error    = !i_arm_ok;
+            arm_req     = i_arm_allowed;
+            arm_refused = !i_arm_allowed;
+            wr_error    = !i_arm_allowed;
           end else if (wr_data_r[CMD_TIME_LOAD]) begin
             time_load = !i_run && !i_stopping;
             wr_error  = i_run || i_stopping;
@@ -519,14 +524,25 @@ module cbd_ctrl_regs
 
   assign wr_ok = wr_go_r && !wr_error;
 
+  // Response. An arm sent to the merge is answered with the root's decision.
+  assign arm_answer = arm_wait_r && i_arm_answer;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       wr_done_r  <= 1'b0;
       wr_error_r <= 1'b0;
+      arm_wait_r <= 1'b0;
     end else begin
-      wr_done_r <= wr_go_r;
+      wr_done_r <= (wr_go_r && !arm_req) || arm_answer;
       if (wr_go_r) begin
         wr_error_r <= wr_error;
+      end else if (arm_answer) begin
+        wr_error_r <= !i_arm_ok;
+      end
+      if (arm_req) begin
+        arm_wait_r <= 1'b1;
+      end else if (i_arm_answer) begin
+        arm_wait_r <= 1'b0;
       end
     end
   end
@@ -643,7 +659,7 @@ module cbd_ctrl_regs
   always_comb begin
     irq_set = '0;
     irq_set[IRQ_APPLIED] = i_applied;
-    irq_set[IRQ_ARM_REFUSED] = arm_refused;
+    irq_set[IRQ_ARM_REFUSED] = arm_refused || (arm_answer && !i_arm_ok);
     irq_set[IRQ_FRAME_WRITTEN] = i_frame_written;
     irq_set[IRQ_DMA_ERROR] = i_dma_error && !dma_error_r;
     irq_set[IRQ_FRAME_RECORD_LOST] = i_frame_rec_lost;
@@ -693,6 +709,9 @@ module cbd_ctrl_regs
       since_write_r <= since_write_r + 3'd1;
     end
   end
+
+  a_arm_answer_awaited :
+  assert property (disable iff (!i_rst_n) i_arm_answer |-> arm_wait_r && !wr_go_r);
 
   a_one_access :
   assert property (disable iff (!i_rst_n) !(i_rd_req && i_wr_req) && !(rd_go_r && wr_go_r));

@@ -1,7 +1,8 @@
 // Watermark merge: one leaf per link, a tree of two-way nodes and the root. The root's
 // watermark W comes back to every leaf through registers, one cycle after o_wmark, so a leaf
 // judges its head against the W of three cycles earlier. Since W never decreases, that older W
-// still bounds every late or clamped decision safely.
+// still bounds every late or clamped decision safely. The root keeps W behind local time by the
+// hold margin, so a stop is known at the root before W can reach its stop time.
 //
 // Late tokens are keyed one unit below the W the leaf saw. Bounds raised to that W would
 // otherwise hold back the tokens of higher-numbered links for as long as W stands still, for
@@ -33,6 +34,9 @@ module cbd_merge
     input  frame_view_t i_view,
     input  logic        i_armed,
     input  tick_t       i_apply_time,
+    input  logic        i_arm_req,
+    output logic        o_arm_answer,
+    output logic        o_arm_ok,
     output logic        o_apply_inserted,
     output logic        o_close_inserted,
 
@@ -69,6 +73,10 @@ module cbd_merge
   localparam int SILENT_LOW_W = LATENESS_W + 1;
   localparam int SILENT_MARGIN = 8;
 
+  // Hold point
+  localparam int HOLD_TICKS = 1;
+  localparam int HOLD_LOW_W = 4;
+
   logic        [       SILENT_LOW_W-1:0] lateness_margin_r;
   logic        [         SILENT_LOW_W:0] silent_low_r;
   logic        [TICK_W-SILENT_LOW_W-1:0] silent_high_r;
@@ -77,6 +85,9 @@ module cbd_merge
   logic        [          BOUND_LOW_W:0] stop_low_r;
   logic        [ TIME_W-BOUND_LOW_W-1:0] stop_high_r;
   time_t                                 stop_bound_r;
+  logic        [           HOLD_LOW_W:0] hold_low_r;
+  logic        [  TICK_W-HOLD_LOW_W-1:0] hold_high_r;
+  time_t                                 hold_r;
   logic                                  stopping_d1_r;
   logic                                  stopping_r;
   logic                                  stop_final_r;
@@ -124,6 +135,20 @@ module cbd_merge
     silent_bound_r <= {
       silent_high_r - (TICK_W - SILENT_LOW_W)'(silent_low_r[SILENT_LOW_W]),
       silent_low_r[SILENT_LOW_W-1:0],
+      SUBTICK_W'(0)
+    };
+  end
+
+  // Hold point, local time minus HOLD_TICKS in two stages. The root uses it three cycles later,
+  // so W stays before local time minus 6 ticks of the deciding cycle. A stop reaches the root's
+  // decisions 7 cycles after the stop cycle, and the last decision on the old view is therefore
+  // still before the stop time.
+  always_ff @(posedge i_clk) begin
+    hold_low_r <= {1'b0, i_now[HOLD_LOW_W-1:0]} - (HOLD_LOW_W + 1)'(HOLD_TICKS);
+    hold_high_r <= i_now[TICK_W-1:HOLD_LOW_W];
+    hold_r <= {
+      hold_high_r - (TICK_W - HOLD_LOW_W)'(hold_low_r[HOLD_LOW_W]),
+      hold_low_r[HOLD_LOW_W-1:0],
       SUBTICK_W'(0)
     };
   end
@@ -209,12 +234,16 @@ module cbd_merge
       .i_rst_n         (i_rst_n),
       .i_start         (i_start),
       .i_start_time    (start_time),
+      .i_hold          (hold_r),
       .i_valid         (stream_valid[0]),
       .o_ready         (stream_ready[0]),
       .i_item          (stream_item[0]),
       .i_view          (i_view),
       .i_armed         (i_armed),
       .i_apply_time    (i_apply_time),
+      .i_arm_req       (i_arm_req),
+      .o_arm_answer    (o_arm_answer),
+      .o_arm_ok        (o_arm_ok),
       .o_apply_inserted(o_apply_inserted),
       .o_close_inserted(o_close_inserted),
       .o_out_valid     (o_out_valid),

@@ -3,6 +3,8 @@
 // time is compared with the release limit, APPLY_TIME and the close point in two stages on its
 // way in, while W itself moves only through 37-bit key compares. When the view or the arm
 // changes under an item already compared, we compare its time again before deciding on it.
+// W never moves to the local-time hold point or past it until a stop has set the last frame, and
+// an arm is taken or refused here against the W we publish while we hold it still.
 module cbd_merge_root
   import cbd_pkg::*;
   import cbd_merge_pkg::*;
@@ -11,6 +13,7 @@ module cbd_merge_root
     input logic  i_rst_n,
     input logic  i_start,
     input time_t i_start_time,
+    input time_t i_hold,
 
     // Tree
     input  logic        i_valid,
@@ -21,6 +24,9 @@ module cbd_merge_root
     input  frame_view_t i_view,
     input  logic        i_armed,
     input  tick_t       i_apply_time,
+    input  logic        i_arm_req,
+    output logic        o_arm_answer,
+    output logic        o_arm_ok,
     output logic        o_apply_inserted,
     output logic        o_close_inserted,
 
@@ -40,6 +46,8 @@ module cbd_merge_root
   localparam int STREAM_ITEM_W = $bits(stream_item_t);
   localparam int DECIDE_DEPTH = 2;
   localparam int RECHECK_CYCLES = 2;
+  localparam int ARM_CHECK_CYCLES = 3;
+  localparam int HOLD_FILL_CYCLES = 5;
 
   typedef enum logic [1:0] {
     CLOSE_READY = 2'd0,
@@ -105,6 +113,32 @@ module cbd_merge_root
   logic                              wmark_before_apply;
   logic                              wmark_before_close;
 
+  // Local-time hold
+  time_t                             wmark_ahead_r;
+  logic          [   KEY_TIME_W-1:0] hold_d1_r;
+  logic          [   KEY_TIME_W-1:0] hold_d2_r;
+  logic          [   KEY_TIME_W-1:0] ahead_d1_r;
+  logic          [   KEY_TIME_W-1:0] ahead_d2_r;
+  logic          [   KEY_TIME_W-1:0] hold_point_r;
+  logic                              hold_before_ahead;
+  logic                              hold_before_wmark;
+  logic                              hold_behind_r;
+  logic          [              2:0] hold_fill_r;
+  logic                              hold_lifted_r;
+  logic                              hold_valid;
+  merge_key_t                        hold_key;
+  logic                              head_in_hold;
+  logic                              apply_in_hold;
+  logic                              close_in_hold;
+
+  // Arm check
+  logic          [              1:0] arm_check_r;
+  logic                              arm_wait_r;
+  logic                              arm_accept;
+  logic                              arm_answer_r;
+  logic                              arm_ok_r;
+  logic                              apply_hold;
+
   // Decision
   time_t                             wmark_r;
   logic          [       LINK_W-1:0] wmark_link_r;
@@ -134,7 +168,6 @@ module cbd_merge_root
   logic                              flags_ok;
   item_flags_t                       flags;
   logic                              credit;
-  logic                              apply_pending;
   logic                              close_open;
   logic                              late_single;
   logic                              consume;
@@ -405,30 +438,118 @@ module cbd_merge_root
       .o_before(wmark_before_close),
       .o_equal ()
   );
+
+  // Local-time hold. We use min(i_hold, W + AHEAD_LIMIT) of three cycles back, which lies within
+  // the key window of every head, so key compares against it are exact. Until the compares have
+  // filled after a start, and while i_hold is still behind W, nothing moves W.
+  always_ff @(posedge i_clk) begin
+    wmark_ahead_r <= wmark_r + AHEAD_LIMIT;
+    hold_d1_r     <= i_hold[KEY_TIME_W-1:0];
+    hold_d2_r     <= hold_d1_r;
+    ahead_d1_r    <= wmark_ahead_r[KEY_TIME_W-1:0];
+    ahead_d2_r    <= ahead_d1_r;
+    hold_point_r  <= hold_before_ahead ? hold_d2_r : ahead_d2_r;
+    hold_behind_r <= hold_before_wmark;
+  end
+
+  cbd_time_cmp #(
+      .WIDTH(TIME_W)
+  ) u_cmp_hold_ahead (
+      .i_clk   (i_clk),
+      .i_en    (1'b1),
+      .i_a     (i_hold),
+      .i_b     (wmark_ahead_r),
+      .o_before(hold_before_ahead),
+      .o_equal ()
+  );
+
+  cbd_time_cmp #(
+      .WIDTH(TIME_W)
+  ) u_cmp_hold_wmark (
+      .i_clk   (i_clk),
+      .i_en    (1'b1),
+      .i_a     (i_hold),
+      .i_b     (wmark_r),
+      .o_before(hold_before_wmark),
+      .o_equal ()
+  );
   /* verilator lint_on PINCONNECTEMPTY */
 
+  // Once the last frame is set the stop time is known here, so the hold is lifted and the end of
+  // every stream can raise W to the stop bound at once.
+  always_ff @(posedge i_clk) begin
+    if (!queue_rst_n) begin
+      hold_fill_r   <= '0;
+      hold_lifted_r <= 1'b0;
+    end else begin
+      if (hold_fill_r != 3'(HOLD_FILL_CYCLES)) begin
+        hold_fill_r <= hold_fill_r + 3'd1;
+      end
+      if (view_b_r.running && view_b_r.last) begin
+        hold_lifted_r <= 1'b1;
+      end
+    end
+  end
+
+  assign hold_valid = hold_fill_r == 3'(HOLD_FILL_CYCLES) && !hold_behind_r;
+  assign hold_key = {hold_point_r, LINK_W'(0)};
+  assign head_in_hold = hold_lifted_r || head.kind == MERGE_END || (hold_valid && key_before(
+      head_key, hold_key
+  ));
+  assign apply_in_hold = hold_lifted_r || (hold_valid && key_before(apply_key, hold_key));
+  assign close_in_hold = hold_lifted_r || (hold_valid && key_before(close_key, hold_key));
+
+  // Arm check. W stands still from the cycle after the request until the compare of that W with
+  // APPLY_TIME is out, and an accepted arm holds W at APPLY_TIME from the next cycle on. The
+  // armed state then reaches us from the control unit a few cycles later.
+  always_ff @(posedge i_clk) begin
+    if (!queue_rst_n) begin
+      arm_check_r  <= '0;
+      arm_wait_r   <= 1'b0;
+      arm_answer_r <= 1'b0;
+      arm_ok_r     <= 1'b0;
+    end else begin
+      arm_answer_r <= arm_check_r == 2'd1;
+      arm_ok_r     <= arm_accept;
+      if (i_arm_req) begin
+        arm_check_r <= 2'(ARM_CHECK_CYCLES);
+      end else if (arm_check_r != '0) begin
+        arm_check_r <= arm_check_r - 2'd1;
+      end
+      if (arm_accept) begin
+        arm_wait_r <= 1'b1;
+      end else if (armed_b_r) begin
+        arm_wait_r <= 1'b0;
+      end
+    end
+  end
+
+  assign arm_accept = arm_check_r == 2'd1 && wmark_before_apply;
+  assign apply_hold = (arm_wait_r || armed_b_r) && !apply_done_r;
+  assign o_arm_answer = arm_answer_r && i_rst_n;
+  assign o_arm_ok = arm_ok_r;
+
   // Decide
-  assign have              = decide_count_r != '0 && view_b_r.running;
-  assign head_key          = item_key(head);
-  assign wmark_key         = {wmark_r[KEY_TIME_W-1:0], wmark_link_r};
-  assign apply_key         = {apply_point_b_r[KEY_TIME_W-1:0], LINK_W'(0)};
-  assign close_key         = {close_point_b_r[KEY_TIME_W-1:0], LINK_W'(0)};
-  assign wmark_at_close    = !(wmark_before_close && key_before(wmark_key, close_key));
-  assign close_stale_ok    = !change_b_r && !change_c_r;
+  assign have = decide_count_r != '0 && view_b_r.running && arm_check_r == '0;
+  assign head_key = item_key(head);
+  assign wmark_key = {wmark_r[KEY_TIME_W-1:0], wmark_link_r};
+  assign apply_key = {apply_point_b_r[KEY_TIME_W-1:0], LINK_W'(0)};
+  assign close_key = {close_point_b_r[KEY_TIME_W-1:0], LINK_W'(0)};
+  assign wmark_at_close = !(wmark_before_close && key_before(wmark_key, close_key));
+  assign close_stale_ok = !change_b_r && !change_c_r;
   assign head_before_wmark = key_before(head_key, wmark_key);
-  assign fresh             = decide_fresh_r[0] && !change_b_r;
-  assign flags_ok          = fresh || recheck_ok;
-  assign flags             = fresh ? decide_flags_r[0] : recheck_flags;
-  assign credit            = 3'(out_count) + 3'(post1_emit_r) + 3'(post2_emit_r) < 3'(OUT_DEPTH);
-  assign apply_pending     = armed_b_r && !apply_done_r;
-  assign close_open        = close_state_r == CLOSE_READY && !view_b_r.closing;
-  assign late_single       = head.kind == MERGE_SINGLE && head_before_wmark;
-  assign head_bound        = head.kind == MERGE_BOUND || head.kind == MERGE_END;
+  assign fresh = decide_fresh_r[0] && !change_b_r;
+  assign flags_ok = fresh || recheck_ok;
+  assign flags = fresh ? decide_flags_r[0] : recheck_flags;
+  assign credit = 3'(out_count) + 3'(post1_emit_r) + 3'(post2_emit_r) < 3'(OUT_DEPTH);
+  assign close_open = close_state_r == CLOSE_READY && !view_b_r.closing;
+  assign late_single = head.kind == MERGE_SINGLE && head_before_wmark;
+  assign head_bound = head.kind == MERGE_BOUND || head.kind == MERGE_END;
 
   // The last frame closes only behind the end of every stream. Until then a single past its
   // close point is counted here as range, and a bound past it is dropped without moving W.
-  assign close_allowed     = !view_b_r.last || head.kind == MERGE_END;
-  assign leftover          = view_b_r.last && head.kind != MERGE_END && flags_ok && flags.after_close;
+  assign close_allowed = !view_b_r.last || head.kind == MERGE_END;
+  assign leftover = view_b_r.last && head.kind != MERGE_END && flags_ok && flags.after_close;
 
   always_comb begin
     consume             = 1'b0;
@@ -440,7 +561,7 @@ module cbd_merge_root
     wmark_link_nxt      = wmark_link_r;
     close_state_nxt     = close_state_r;
     apply_done_nxt      = apply_done_r && armed_b_r;
-    apply_published_nxt = apply_published_r && armed_b_r;
+    apply_published_nxt = apply_published_r && apply_hold;
     close_published_nxt = close_published_r && close_open;
     close_step          = 1'b0;
 
@@ -470,18 +591,21 @@ module cbd_merge_root
       consume    = 1'b1;
       late_event = head.kind == MERGE_SINGLE;
     end else if (flags_ok && credit) begin
-      if (apply_pending && !flags.before_apply) begin
+      if (apply_hold && !flags.before_apply) begin
         // W goes to APPLY_TIME on its own item before the marker, unless it is there already.
+        // The marker waits until the armed state has come round from the control unit.
         if (apply_published_r) begin
-          emit                = 1'b1;
-          emit_item.kind      = ITEM_APPLY;
-          apply_done_nxt      = 1'b1;
-          apply_published_nxt = 1'b0;
+          if (armed_b_r) begin
+            emit                = 1'b1;
+            emit_item.kind      = ITEM_APPLY;
+            apply_done_nxt      = 1'b1;
+            apply_published_nxt = 1'b0;
+          end
         end else if (!(wmark_before_apply && key_before(wmark_key, apply_key))) begin
           apply_published_nxt = 1'b1;
         end else if (close_before_apply && close_open) begin
           close_step = 1'b1;
-        end else if (apply_before_limit) begin
+        end else if (apply_before_limit && apply_in_hold) begin
           emit                = 1'b1;
           emit_item.kind      = ITEM_WMARK;
           emit_item.wmark     = apply_point_b_r;
@@ -491,7 +615,7 @@ module cbd_merge_root
         end
       end else if (flags.after_close && close_open) begin
         close_step = 1'b1;
-      end else if (flags.before_limit) begin
+      end else if (flags.before_limit && head_in_hold) begin
         consume        = 1'b1;
         wmark_nxt      = single_time(head.single);
         wmark_link_nxt = single_module(head.single);
@@ -511,12 +635,13 @@ module cbd_merge_root
     // Close step. W goes to the close point on its own item first, so every window of the frame
     // ends before the marker.
     if (close_step) begin
-      emit = 1'b1;
       if (close_published_r || wmark_at_close) begin
+        emit                = 1'b1;
         emit_item.kind      = ITEM_CLOSE;
         close_state_nxt     = CLOSE_SENT;
         close_published_nxt = 1'b0;
-      end else begin
+      end else if (close_in_hold) begin
+        emit                = 1'b1;
         emit_item.kind      = ITEM_WMARK;
         emit_item.wmark     = close_point_b_r;
         wmark_nxt           = close_point_b_r;
@@ -684,6 +809,10 @@ module cbd_merge_root
 
   a_close_step_allowed :
   assert property (@(posedge i_clk) disable iff (!queue_rst_n) close_step |-> close_allowed);
+
+  a_wmark_still_in_arm_check :
+  assert property (@(posedge i_clk) disable iff (!queue_rst_n)
+      arm_check_r != '0 |-> wmark_nxt == wmark_r);
 
   a_late_event_fixed_latency :
   assert property (@(posedge i_clk) disable iff (!queue_rst_n || !checks_on_r)

@@ -78,6 +78,9 @@ module cbd_top
   logic                              time_load;
   acq_set_t                          shadow_set;
   logic [NUM_LINKS-1:0][NUM_LINKS-1:0] shadow_accept;
+  logic                              arm_req;
+  logic                              arm_answer;
+  logic                              arm_ok;
   logic                              armed;
   tick_t                             apply_time;
   ring_cfg_t                         lm_cfg;
@@ -204,6 +207,9 @@ module cbd_top
     .i_sync_mismatch  (sync_mismatch),
     .o_shadow_set     (shadow_set),
     .o_shadow_accept  (shadow_accept),
+    .o_arm_req        (arm_req),
+    .i_arm_answer     (arm_answer),
+    .i_arm_ok         (arm_ok),
     .o_armed          (armed),
     .o_apply_time     (apply_time),
     .i_apply_inserted (apply_inserted),
@@ -318,6 +324,9 @@ module cbd_top
     .i_view          (view),
     .i_armed         (armed),
     .i_apply_time    (apply_time),
+    .i_arm_req       (arm_req),
+    .o_arm_answer    (arm_answer),
+    .o_arm_ok        (arm_ok),
     .o_apply_inserted(apply_inserted),
     .o_close_inserted(close_inserted),
     .o_out_valid     (stream_valid),

@@ -154,6 +154,9 @@ module tb_cbd_ctrl;
   logic                                        apply_done = 1'b0;
   logic                                        bind_done = 1'b0;
   time_t                                       wmark = '0;
+  logic                                        arm_req;
+  logic                                        arm_answer;
+  logic                                        arm_ok;
   frame_view_t                                 view = '0;
   logic        [RING_PTR_W-1:0]                lm_wr_ptr = '0;
   logic        [RING_PTR_W-1:0]                fr_wr_ptr = '0;
@@ -203,6 +206,9 @@ module tb_cbd_ctrl;
       .i_sync_mismatch  (sync_mismatch),
       .o_shadow_set     (shadow_set),
       .o_shadow_accept  (shadow_accept),
+      .o_arm_req        (arm_req),
+      .i_arm_answer     (arm_answer),
+      .i_arm_ok         (arm_ok),
       .o_armed          (armed),
       .o_apply_time     (apply_time),
       .i_apply_inserted (apply_inserted),
@@ -322,6 +328,29 @@ module tb_cbd_ctrl;
     irq_prev = irq;
     cycle++;
   end
+
+  // Merge root stand-in. It answers an arm four cycles after the request, against W of the cycle
+  // after it. A test can move W in the request cycle, as traffic would.
+  logic  [3:0] arm_pipe_r = '0;
+  logic        arm_verdict_r = 1'b0;
+  logic        move_at_request = 1'b0;
+  time_t       wmark_at_request = '0;
+  int unsigned arm_request_count = 0;
+
+  always @(posedge clk) begin
+    arm_pipe_r <= {arm_pipe_r[2:0], arm_req && rst_n};
+    if (arm_pipe_r[0]) begin
+      automatic time_t diff = wmark - {apply_time, 7'd0};
+      arm_verdict_r <= diff[TIME_W-1];
+    end
+    if (arm_req && rst_n) begin
+      arm_request_count++;
+      if (move_at_request) wmark = wmark_at_request;
+    end
+  end
+
+  assign arm_answer = arm_pipe_r[3];
+  assign arm_ok     = arm_verdict_r;
 
   // AXI4-Lite transfers. One engine process drives the write channels and one the read channels,
   // and the test tasks only hand them a request, so that every call site stays small. Requests
@@ -1320,14 +1349,27 @@ module tb_cbd_ctrl;
     wmark = {apply, 7'd0} + 56'd1;
     arm_expect_refused("APPLY_TIME behind W");
 
-    // Limits that are allowed, then the arm
+    // W still before APPLY_TIME when the write is taken, but past it when the root checks
     wmark = {apply, 7'd0} - 56'd1;
+    wmark_at_request = {apply, 7'd0} + 56'd1;
+    move_at_request = 1'b1;
+    arm_expect_refused("W past APPLY_TIME at the root's check");
+    move_at_request = 1'b0;
+    wmark_at_request = {apply, 7'd0};
+    move_at_request = 1'b1;
+    arm_expect_refused("W at APPLY_TIME at the root's check");
+    move_at_request = 1'b0;
+
+    // Limits that are allowed, then the arm. The request goes to the root only now.
+    wmark = {apply, 7'd0} - 56'd1;
+    arm_request_count = 0;
     write_ok(REG_WINDOW, 32'd1024);
     write_ok(REG_DELAY, 32'd1025);
     write_ok(REG_FRAME_LENGTH_LO, 32'hFF80_0000);
     write_ok(REG_FRAME_LENGTH_HI, 32'hFF);
     write_ok(REG_ENERGY, 32'h0123_0123);
     arm_expect_ok("limits");
+    if (arm_request_count != 1) fail("arm not passed to the root once");
     if (apply_time != apply) fail("o_apply_time");
     read_reg(REG_STATUS, status);
     if ((status & ST_ARMED) == 0) fail("STATUS armed");

@@ -25,6 +25,7 @@ module tb_cbd_merge;
   localparam int RELEASE_BOUND = LEAF_LATENCY + 6;
   localparam int LATE_BOUND = LEAF_LATENCY + 6;
   localparam int OUT_LATENCY = 3;
+  localparam int HOLD_MARGIN = 6;
 
   localparam longint unsigned WATCHDOG_CYCLES = 3_000_000;
   localparam int PROGRESS_CYCLES = 40_000;
@@ -69,6 +70,9 @@ module tb_cbd_merge;
   frame_view_t                view = '0;
   logic                       armed = 1'b0;
   tick_t                      apply_time = '0;
+  logic                       arm_req = 1'b0;
+  logic                       arm_answer;
+  logic                       arm_ok;
   logic                       apply_inserted;
   logic                       close_inserted;
   logic                       out_valid;
@@ -95,6 +99,9 @@ module tb_cbd_merge;
       .i_view          (view),
       .i_armed         (armed),
       .i_apply_time    (apply_time),
+      .i_arm_req       (arm_req),
+      .o_arm_answer    (arm_answer),
+      .o_arm_ok        (arm_ok),
       .o_apply_inserted(apply_inserted),
       .o_close_inserted(close_inserted),
       .o_out_valid     (out_valid),
@@ -114,6 +121,7 @@ module tb_cbd_merge;
   tick_t                      stop_time_model = '0;
   frame_view_t                view_model = '0;
   logic                       armed_model = 1'b0;
+  logic                       arm_req_model = 1'b0;
   tick_t                      apply_time_model = '0;
 
   // Cycle stamps for the latency measurements
@@ -253,6 +261,18 @@ module tb_cbd_merge;
   longint     disarm_at = -1;
   time_t      apply_units;
 
+  // Arm requests. The root answers four cycles after a request and must hold W still from the
+  // cycle after it, so its answer is decided against that W. An accepted arm holds W from the
+  // answer cycle on, and the root's own hold needs no history.
+  logic       arm_asking = 1'b0;
+  longint     arm_ask_at = -1;
+  longint     arm_check_at = -1;
+  time_t      arm_wmark;
+  logic       arm_hold = 1'b0;
+  logic       hold_check = 1'b0;
+  int unsigned arm_refused_count = 0;
+  int unsigned arm_close_count = 0;
+
   task automatic set_view();
     while (boundary.size() < frame_index + 3) begin
       boundary.push_back(boundary[boundary.size()-1] + tick_t'(frame_length));
@@ -300,6 +320,37 @@ module tb_cbd_merge;
     automatic frame_view_t decided_view = view_history[int'((cycle + HISTORY - 2) % HISTORY)];
     automatic logic decided_armed = armed_history[int'((cycle + HISTORY - 2) % HISTORY)];
     automatic tick_t decided_apply = apply_history[int'((cycle + HISTORY - 2) % HISTORY)];
+
+    // W stays before local time minus the hold margin until a stop is under way, so that every
+    // stop is known at the root before W reaches its stop time
+    if (start) hold_check = 1'b1;
+    else if (!rst_n || stopping) hold_check = 1'b0;
+    else if (hold_check && wmark != start_units
+        && !time_before(wmark, to_units(now - tick_t'(HOLD_MARGIN)))) begin
+      fail($sformatf("W %0h not behind local time %0h by the hold margin", wmark, now));
+    end
+
+    // Arm answer, decided against W as it stood from the cycle after the request
+    if (arm_req) arm_check_at = longint'(cycle) + 1;
+    if (longint'(cycle) == arm_check_at) arm_wmark = wmark;
+    if (arm_answer) begin
+      if (!arm_asking) fail("arm answer without a request");
+      if (wmark != arm_wmark) fail("W moved while the root checked an arm");
+      if (arm_ok != time_before(arm_wmark, apply_units)) begin
+        fail($sformatf("arm answered %0d with W %0h and APPLY_TIME %0h", arm_ok, arm_wmark,
+                       apply_units));
+      end
+      arm_asking = 1'b0;
+      if (arm_ok) begin
+        arm_hold = 1'b1;
+        armed_model = 1'b1;
+        apply_seen = 1'b0;
+        apply_wmark_seen = 1'b0;
+      end else begin
+        arm_refused_count++;
+      end
+    end
+    if (!armed_model && !arm_answer) arm_hold = 1'b0;
 
     view_history[slot_index]  = view;
     armed_history[slot_index] = armed;
@@ -443,7 +494,7 @@ module tb_cbd_merge;
           if (released_any && key_less(stamp, link, last_time, last_link)) begin
             fail($sformatf("order: %0h/%0d after %0h/%0d", stamp, link, last_time, last_link));
           end
-          if (decided_armed && !apply_seen && !time_before(stamp, apply_units)) begin
+          if (arm_hold && !apply_seen && !time_before(stamp, apply_units)) begin
             fail("single at or after APPLY_TIME released before the apply marker");
           end
           released_any = 1'b1;
@@ -452,8 +503,8 @@ module tb_cbd_merge;
           emitted.slot = reference_slot(stamp, decided_view);
         end
         ITEM_WMARK: begin
-          if (decided_armed && !apply_seen && emitted.wmark == apply_units) apply_wmark_seen = 1'b1;
-          if (decided_armed && !apply_seen && time_before(apply_units, emitted.wmark)) begin
+          if (arm_hold && !apply_seen && emitted.wmark == apply_units) apply_wmark_seen = 1'b1;
+          if (arm_hold && !apply_seen && time_before(apply_units, emitted.wmark)) begin
             fail("W passed APPLY_TIME before the apply marker");
           end
         end
@@ -475,7 +526,8 @@ module tb_cbd_merge;
           if (apply_seen) fail("second apply marker for one arm");
           if (!apply_wmark_seen || !emitted_any || last_emitted.kind != ITEM_WMARK
               || last_emitted.wmark != to_units(decided_apply)) begin
-            fail("apply marker not right after W = APPLY_TIME");
+            fail($sformatf("apply marker not right after W = APPLY_TIME %0h: seen %0d, last kind %0d wmark %0h",
+                           to_units(decided_apply), apply_wmark_seen, last_emitted.kind, last_emitted.wmark));
           end
           apply_seen = 1'b1;
         end
@@ -560,15 +612,20 @@ module tb_cbd_merge;
       if (disarm_at >= 0 && longint'(cycle) >= disarm_at) begin
         armed_model = 1'b0;
         disarm_at = -1;
-      end else if (!armed_model && disarm_at < 0 && traffic_on
+      end else if (arm_asking && arm_ask_at == longint'(cycle)) begin
+        arm_req_model = 1'b1;
+      end else if (!armed_model && !arm_asking && disarm_at < 0 && traffic_on
                    && $urandom_range(0, 999_999) < arm_per_million) begin
-        apply_time_model = now + tick_t'($urandom_range(20, 900));
-        if (time_before(wmark + to_units(tick_t'(16)), to_units(apply_time_model))) begin
-          armed_model = 1'b1;
-          apply_units = to_units(apply_time_model);
-          apply_seen = 1'b0;
-          apply_wmark_seen = 1'b0;
+        // Half of the arms land a few ticks around W, where the answer can go either way
+        if ($urandom_range(0, 1) == 0) begin
+          apply_time_model = now + tick_t'($urandom_range(20, 900));
+        end else begin
+          apply_time_model = tick_t'(wmark >> SUBTICK_W) + tick_t'($urandom_range(0, 8)) - tick_t'(2);
+          arm_close_count++;
         end
+        apply_units = to_units(apply_time_model);
+        arm_asking = 1'b1;
+        arm_ask_at = longint'(cycle) + 4;
       end
     end
 
@@ -653,6 +710,8 @@ module tb_cbd_merge;
     stop_time   <= stop_time_model;
     view        <= view_model;
     armed       <= armed_model;
+    arm_req     <= arm_req_model;
+    arm_req_model = 1'b0;
     apply_time  <= apply_time_model;
     cycle++;
 
@@ -790,6 +849,7 @@ module tb_cbd_merge;
     view_model.closing = 1'b0;
     set_view();
     armed_model = 1'b0;
+    arm_hold = 1'b0;
     disarm_at = -1;
     apply_seen = 1'b0;
     stopping_model = 1'b0;
@@ -852,7 +912,9 @@ module tb_cbd_merge;
   // Stop the links and let the stop bound carry W past every single
   task automatic drain(string name);
     time_t stop_bound;
-    // A stop cancels an arm
+    // A stop cancels an arm. Register accesses come one at a time, so no stop meets a request.
+    while (arm_asking) @(posedge clk);
+    wait_cycles(4);
     stop_bound = begin_stop();
     wait_drained(name, stop_bound);
     armed_model = 1'b0;
@@ -866,6 +928,8 @@ module tb_cbd_merge;
   // close point must be counted by the root before the last close marker.
   task automatic drain_last(string name);
     time_t stop_bound;
+    while (arm_asking) @(posedge clk);
+    wait_cycles(4);
     stop_bound = begin_stop();
     wait_cycles(6);
     if (closing_at >= 0 || advance_at >= 0 || rebind_until >= 0 || view_model.closing) begin
@@ -932,6 +996,10 @@ module tb_cbd_merge;
     begin_run(tick_t'(49'h1_0000), tick_t'(49'h1_0100), 1 << 30, 100);
     base = start_units;
     wait_cycles(8);
+    // Local time well past every stamp below, so the hold plays no part in the latencies
+    now_value = tick_t'(49'h1_0100) + tick_t'(1_000_000);
+    now_load = 1'b1;
+    wait_cycles(8);
 
     // Leaf in to root out with every other leaf offering a later bound
     for (int link = 1; link < NUM_LINKS; link++) push_bound(link, base + to_units(tick_t'(100_000)));
@@ -972,6 +1040,41 @@ module tb_cbd_merge;
       fail($sformatf("release took %0d cycles, bound %0d", release_seen, RELEASE_BOUND));
     end
     drain("latency");
+  endtask
+
+  // Every link stamps its words ahead of local time. W follows local time at the hold margin, and
+  // a single ahead of local time leaves once local time has passed it by the margin.
+  task automatic hold_phase();
+    tick_t local_time;
+    int unsigned ids[4];
+    tick_t stamps[4];
+    longint unsigned mark_cycle;
+    tick_t mark_now;
+    quiet_traffic();
+    local_time = tick_t'(49'h2_0000);
+    begin_run(local_time, local_time + tick_t'(40), 1 << 30, 100);
+    wait_cycles(60);
+    for (int trial = 0; trial < 4; trial++) begin
+      stamps[trial] = now + tick_t'(100 + 150 * trial);
+      ids[trial] = next_id;
+      push_single(trial, to_units(stamps[trial]), 1'b0);
+    end
+    for (int link = 0; link < NUM_LINKS; link++) push_bound(link, to_units(now + tick_t'(5000)));
+    mark_cycle = cycle;
+    mark_now = now;
+    for (int trial = 0; trial < 4; trial++) begin
+      longint unsigned released;
+      tick_t release_now;
+      wait_release(ids[trial], released);
+      release_now = mark_now + tick_t'(released - mark_cycle);
+      if (release_now != stamps[trial] + tick_t'(HOLD_MARGIN + 1 + OUT_LATENCY)) begin
+        fail($sformatf("single %0d ticks ahead left at local time %0d ticks past its stamp",
+                       100 + 150 * trial, int'(release_now - stamps[trial])));
+      end
+    end
+    wait_cycles(100);
+    if (wmark != to_units(stamps[3])) fail("W moved past the last single towards the far bounds");
+    drain("hold");
   endtask
 
   // All links backlogged, output always ready
@@ -1361,6 +1464,7 @@ module tb_cbd_merge;
     latency_phase();
     phase_released = released_count;
     throughput_phase();
+    hold_phase();
     random_phase("random", tick_t'(49'h6_0000), 40_000, 75);
     revival_phase();
     clamp_phase();
@@ -1396,7 +1500,10 @@ module tb_cbd_merge;
     $display("merge: with every link sending late singles at once, at most %0d cycles",
              late_wait_loaded);
     if (late_wait_seen > LATE_BOUND) fail("late event too long after W passed the single");
-    if (close_count == 0 || apply_count == 0 || rebind_count == 0 || root_late_count == 0) begin
+    $display("merge: %0d arms, %0d of them close to W, %0d refused", apply_count + arm_refused_count,
+             arm_close_count, arm_refused_count);
+    if (close_count == 0 || apply_count == 0 || rebind_count == 0 || root_late_count == 0
+        || arm_refused_count == 0) begin
       fail("a marker, rebind or root-late case never happened");
     end
     if (errors == 0) $display("PASS merge");

@@ -19,6 +19,7 @@ module formal_cbd_merge
     input frame_view_t                  i_view,
     input logic                         i_armed,
     input tick_t                        i_apply_time,
+    input logic                         i_arm_req,
     input logic                         i_out_ready
 );
 
@@ -112,6 +113,7 @@ module formal_cbd_merge
   always @(posedge i_clk) begin
     assume (i_out_ready);
     assume (!i_armed);
+    assume (!i_arm_req);
     assume (!i_stopping);
     assume (i_silent == '0);
     assume (i_view.running && i_view.closing);
@@ -146,6 +148,9 @@ module formal_cbd_merge
       .i_view          (i_view),
       .i_armed         (i_armed),
       .i_apply_time    (i_apply_time),
+      .i_arm_req       (i_arm_req),
+      .o_arm_answer    (),
+      .o_arm_ok        (),
       .o_apply_inserted(apply_inserted),
       .o_close_inserted(close_inserted),
       .o_out_valid     (out_valid),
