@@ -161,12 +161,16 @@ the leaf saw and what the root has already published. The root therefore checks 
 against its published W and counts it late if it is below. Late singles are counted and never released, so
 the output never goes backwards.
 
-A silent link offers local time minus ``LATENESS``. That keeps W moving when links pause, and keeps it
-finite when every link is silent. At a stop each leaf, once its link is drained, offers an end-of-stream
-item that the nodes order after every key. The root closes the last frame only when that item reaches it,
-and it counts every single past the last close point as ``range`` in the last frame instead of releasing
-it, so nothing stays behind in the merge. Drops and dead ticks at or after the stop time are put in the
-last frame by the ingress, as described under link ingress.
+A silent link offers local time minus ``LATENESS``. That keeps W moving when links pause, and keeps it finite
+when every link is silent. The root also never moves W to local time minus 6 ticks or beyond, even when every
+link stamps ahead of local time. A stop takes 7 cycles to reach the root's decisions, so the stop time is
+always known before W can pass it. The hold point is capped at W + 2^30 units, inside the key window of every
+head, so a 37-bit key compare decides. The hold is lifted once the view shows the last frame, and the
+end-of-stream item is never held. At a stop each leaf, once its link is drained, offers an end-of-stream item
+that the nodes order after every key. The root closes the last frame only when that item reaches it, and it
+counts every single past the last close point as ``range`` in the last frame instead of releasing it, so
+nothing stays behind in the merge. Drops and dead ticks at or after the stop time are put in the last frame by
+the ingress, as described under link ingress.
 
 W travels in the stream. Every item the root sends to the sorter carries the W published with it, and a
 stage acts only on a W that arrived behind the singles it covers. Because the stream stalls as a whole, no
@@ -297,10 +301,12 @@ The stamp RAMs hold 2,560 bits in flops (128 by 16 for list-mode records, 32 by 
 Control and apply
 -----------------
 
-Acquisition settings are shadowed. Software writes the shadow copies and ``APPLY_TIME`` and arms. The root
-publishes W = ``APPLY_TIME`` and then inserts the apply marker, so every window that ends before
-``APPLY_TIME`` is resolved under the old settings whatever the heartbeat timing. Each stage loads the new
-set when the marker reaches it, and frame settings reach frames through the descriptors.
+Acquisition settings are shadowed. Software writes the shadow copies and ``APPLY_TIME`` and arms. The arm goes
+to the root, which stops W for three cycles, compares that W with ``APPLY_TIME`` and holds W there from the
+next cycle if it takes the arm. The register file answers the write with the root's decision, so the check and
+the hold can never disagree. The root publishes W = ``APPLY_TIME`` and then inserts the apply marker, so every
+window that ends before ``APPLY_TIME`` is resolved under the old settings whatever the heartbeat timing. Each
+stage loads the new set when the marker reaches it, and frame settings reach frames through the descriptors.
 
 Budgets
 -------

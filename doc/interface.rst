@@ -294,8 +294,17 @@ reordered into the stream.
 A silent or lagging link offers the silent bound, so W stays finite and follows local time when links
 pause or fall behind.
 
+W is also held behind local time. A decision of the merge in a cycle with local time L leaves W before L - 6
+ticks, however far ahead of local time the links stamp their words. The merge therefore releases a single,
+inserts an apply marker and closes a frame only once local time has passed its time by more than 6 ticks. For
+example, with every link sending heartbeats 500 ticks ahead of local time, a single stamped at tick 20,100 is
+not released before local time reaches tick 20,107, and W then stays at that single's time until the merge
+releases the next item. The hold ends once a stop has set the last frame (see start and stop). The silent
+bound lies at least 8 ticks behind local time, so the hold never holds it back.
+
 A single that is 2^30 units (about 18 ms) or more ahead of W waits in its leaf until W comes within that
-distance. Its link then holds back the rest of its words, and its FIFO can overflow.
+distance. Because of the hold, this applies to every single stamped that far ahead of local time. Its
+link then holds back the rest of its words, and its FIFO can overflow.
 
 At a stop, each link's leaf signals the end of its stream once the link's FIFO and the leaf are empty. The
 end of a stream sorts after every key and carries the stop bound, which is the stop time plus the close
@@ -310,12 +319,13 @@ the merge holds nothing when the run ends.
 Release bound
 ~~~~~~~~~~~~~
 
-With no link silent, every link that is not lagging keeping its words within ``LATENESS`` of local time,
-and the sorter ready, a single reaches its decision (both windows resolved and its outcome counted)
-within ``LATENESS`` + ``DELAY`` + 64 cycles of arriving at its link port, where ``DELAY`` is taken in
-ticks. A quiet link that is not yet silent holds W at its last bound, so singles of other links wait for
-it and the bound does not apply to them. The merge releases a single within the number of cycles given in the
-architecture document once W has passed it.
+With no link silent, every link that is not lagging keeping its words within ``LATENESS`` of local time, and
+the sorter ready, a single reaches its decision (both windows resolved and its outcome counted) within
+``LATENESS`` + ``DELAY`` + 64 cycles of arriving at its link port, where ``DELAY`` is taken in ticks. For a
+single stamped ahead of local time the bound counts from the cycle in which local time reaches its stamp, when
+that comes after its arrival. A quiet link that is not yet silent holds W at its last bound, so singles of
+other links wait for it and the bound does not apply to them. The merge releases a single within the number of
+cycles given in the architecture document once W has passed it.
 
 Coincidence rules
 -----------------
@@ -543,8 +553,8 @@ TREADY of the enabled links rises) to the cycle before the stop cycle (the first
 holds TREADY low).
 A cycle whose local time is before ``FRAME_START`` or at or after the stop time counts nowhere. A tick
 also counts nowhere when its frame is not open in its own cycle. That happens only when W lags the local
-time by more than the length of the frame before it, so that the frame has not opened yet, or when links
-stamp their words ahead of the local time and W has already closed it.
+time by more than the length of the frame before it, so that the frame has not opened yet. A frame never
+closes while local time is still inside it, because W stays behind local time.
 
 .. list-table::
    :header-rows: 1
@@ -957,7 +967,8 @@ Writing 1 to ``ENABLE`` while stopped starts acquisition: every buffer and windo
 settings become active, W starts at ``FRAME_START`` and frame 0 starts there. The write gets SLVERR and
 nothing starts when ``FRAME_START`` is earlier than the local time of the cycle in which the start takes
 effect (equal is accepted), or when the shadow set is invalid (see arming). TREADY rises one cycle after the
-start takes effect. Writing 1 while running has no effect.
+start takes effect. Writing 1 while running has no effect. Since W starts at or ahead of local time, the
+merge releases nothing until local time has passed ``FRAME_START`` by 6 ticks.
 
 Writing 0 to ``ENABLE`` while running stops acquisition. The stop time is the local time of the stop cycle,
 the first cycle in which the stop holds TREADY low. Every link's TREADY falls, the merge drains, any arm whose marker has not been inserted is cancelled, and the frame
@@ -968,7 +979,10 @@ nothing. The DMA keeps writing what it holds.
 
 Every single taken before TREADY fell is counted exactly once, in one frame of this run. A single before
 the stop time is counted as it would be during the run. A single at or after the stop time is counted
-``range`` in the last frame, however far ahead it is. The merge releases those at or before the close
+``range`` in the last frame, however far ahead it is. This holds however far ahead of local time the links
+stamp their words, because the stop reaches the merge 7 cycles after the stop cycle, and until then W stays
+6 ticks behind local time. No single at or after the stop time is released before the stop is known, and
+the frame that holds the stop time cannot have closed. The merge releases those at or before the close
 point of the last frame (the stop time plus the close delay) to the sorter with that slot, and counts the
 later ones itself, without releasing them, before the last close marker. The last close marker is inserted only once
 every stream has ended. The merge and the link FIFOs are then empty, and a second start finds them as
@@ -1038,9 +1052,15 @@ The acquisition settings (0x200 to 0x238 and ``ACCEPT``) are shadowed. At start 
 While running, software writes the shadow copies and ``APPLY_TIME`` and writes ``COMMAND.ARM``. Arming
 checks the set and refuses it with SLVERR and ``IRQ_STATUS.ARM_REFUSED`` when ``DELAY`` <= ``WINDOW``,
 ``WINDOW`` is 0 or above 1024, the frame length is outside ``FRAME_LEN_MIN`` to 2^40 - 2^23 ticks,
-``ENERGY_LOW`` is above ``ENERGY_HIGH``, ``POLICY`` is 3, ``APPLY_TIME`` is not later than W as published in
-the cycle the write is accepted, acquisition is not running, or a set is already armed. While a set is armed,
-writes to the shadow registers get SLVERR.
+``ENERGY_LOW`` is above ``ENERGY_HIGH``, ``POLICY`` is 3, ``APPLY_TIME`` is not later than W when the merge
+takes the arm, acquisition is not running, or a set is already armed. While a set is armed, writes to the
+shadow registers get SLVERR.
+
+An arm that passes every other check goes to the merge, which decides it against the W it publishes in the
+cycle it takes the arm, 5 cycles before ``BVALID`` of the write rises. W does not move from that cycle until
+the merge has decided. An accepted arm holds W at or below ``APPLY_TIME`` until the apply marker is in, so
+an arm answered OKAY gives the new set to every single at or after ``APPLY_TIME``. The response to such an
+``ARM`` write comes 5 cycles later than the response to any other write.
 
 The armed set takes effect at ``APPLY_TIME``, by the timestamps of the singles, never by their arrival.
 
@@ -1089,6 +1109,9 @@ Meeting requests
      - The read returns the value before the write
    * - ``ARM`` and a stop in the same cycle
      - The stop wins and the arm is refused
+   * - ``ARM`` while W is about to reach ``APPLY_TIME``
+     - W stands still while the merge decides. The arm is refused when W is at or past ``APPLY_TIME`` in
+       the cycle the merge takes it, and is otherwise applied to every single at or after ``APPLY_TIME``
    * - A stop after the apply marker was inserted
      - The apply completes, then the run stops
    * - A ring base or size write while running, stopping, or while the DMA is not idle
