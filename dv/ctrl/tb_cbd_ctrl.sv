@@ -254,6 +254,7 @@ module tb_cbd_ctrl;
   longint unsigned                                r_count = 0;
   longint unsigned                                aw_cycle = 0;
   longint unsigned                                w_cycle = 0;
+  longint unsigned                                b_cycle = 0;
   longint unsigned                                ar_cycle = 0;
   logic            [          1:0]                last_bresp = '0;
   logic            [         31:0]                last_rdata = '0;
@@ -290,6 +291,7 @@ module tb_cbd_ctrl;
       end
       if (bvalid && bready) begin
         b_count++;
+        b_cycle = cycle;
         last_bresp = bresp;
       end
       if (arvalid && arready) begin
@@ -1305,6 +1307,7 @@ module tb_cbd_ctrl;
   endtask
 
   task automatic test_arm();
+    longint unsigned plain_latency;
     tick_t        apply;
     logic  [31:0] status;
     logic  [31:0] applied_words[SHADOW_WORDS];
@@ -1368,8 +1371,14 @@ module tb_cbd_ctrl;
     write_ok(REG_FRAME_LENGTH_LO, 32'hFF80_0000);
     write_ok(REG_FRAME_LENGTH_HI, 32'hFF);
     write_ok(REG_ENERGY, 32'h0123_0123);
+    write_ok(REG_ENERGY, 32'h0123_0123);
+    plain_latency = b_cycle - w_cycle;
     arm_expect_ok("limits");
     if (arm_request_count != 1) fail("arm not passed to the root once");
+    if (b_cycle - w_cycle != plain_latency + 5) begin
+      fail($sformatf("ARM answered %0d cycles after the data, other writes %0d", b_cycle - w_cycle,
+                     plain_latency));
+    end
     if (apply_time != apply) fail("o_apply_time");
     read_reg(REG_STATUS, status);
     if ((status & ST_ARMED) == 0) fail("STATUS armed");
