@@ -968,7 +968,7 @@ settings become active, W starts at ``FRAME_START`` and frame 0 starts there. Th
 nothing starts when ``FRAME_START`` is earlier than the local time of the cycle in which the start takes
 effect (equal is accepted), or when the shadow set is invalid (see arming). TREADY rises one cycle after the
 start takes effect. Writing 1 while running has no effect. Since W starts at or ahead of local time, the
-merge releases nothing until local time has passed ``FRAME_START`` by 6 ticks.
+merge releases nothing until local time has passed ``FRAME_START`` by more than 6 ticks.
 
 Writing 0 to ``ENABLE`` while running stops acquisition. The stop time is the local time of the stop cycle,
 the first cycle in which the stop holds TREADY low. Every link's TREADY falls, the merge drains, any arm whose marker has not been inserted is cancelled, and the frame
