@@ -398,14 +398,16 @@ Simulation of the same checks
 stimulus and binds the same checks into them, written as concurrent assertions
 (``dv/formal_sim/cbd_conservation*_sva.sv``). It also binds the order and count checks of the merge
 proofs into every ``cbd_merge`` it contains (``dv/formal_sim/cbd_merge_order_sva.sv``). Each test makes
-120 runs of 900 cycles. Every run ends with a tail that lets the wrappers drain, so here the "equal once
-drained" half of (a) and the frame checks on the whole chain are checked as well. Local time starts near
+120 runs of 2,000 cycles. Every run ends with a tail of 1,400 cycles that lets the wrappers drain, so here
+the "equal once drained" half of (a) and the frame checks on the whole chain are checked as well. The tail
+is that long because W stays behind local time, which must pass the far heartbeats first. Its last 1,100
+cycles draw from their own generator, so every run keeps the stimulus it had with the shorter tail. Local time starts near
 the 56-bit wrap or a 40-bit epoch edge in half of the runs, one run in five floods a single link until
 its FIFO overflows, and one in five puts B(1) just after the tail so that W jumps over the close point of
 frame 0. One run in ten (a queue run) pairs every single under ``all`` with the widest window and every
 pair accepted, and ends each link on a heartbeat far ahead. W then passes every window while the record
 queue is full, so the sorter holds closes for it. Each test prints the longest time an outcome was still
-missing after W had passed and the links had gone quiet (61 cycles in ``formal_sim``), which must stay
+missing after W had passed and the links had gone quiet (65 cycles in ``formal_sim``), which must stay
 below the drained wait.
 
 After the random runs, each test makes one directed straddle run through the sorter wrapper with the

@@ -12,6 +12,7 @@ module tb_cbd_conservation;
   localparam int RUNS = 120;
   localparam int RUN_CYCLES = 900;
   localparam int TAIL_CYCLES = 300;
+  localparam int LATE_TAIL_CYCLES = 1100;
   localparam int RESET_CYCLES = 3;
 
   logic clk;
@@ -21,11 +22,24 @@ module tb_cbd_conservation;
   always #1 clk = !clk;
 
   // Draws
+  // The late tail draws from its own generator, so that every run sees the stimulus it had before
+  // the tail grew. The tail grew because W stays behind local time, and local time must pass the
+  // far heartbeats before the wrappers can drain.
+  logic        late_draws = 1'b0;
+  logic [31:0] late_state = 32'd1;
+
+  function automatic logic [31:0] draw32();
+    if (!late_draws) return $urandom();
+    late_state = late_state * 32'd1664525 + 32'd1013904223;
+    return late_state;
+  endfunction
+
   function automatic logic [63:0] draw64();
-    return {$urandom(), $urandom()};
+    return {draw32(), draw32()};
   endfunction
 
   function automatic int draw_below(int limit);
+    if (late_draws) return int'(draw32() % 32'(limit));
     return int'($urandom_range(limit - 1, 0));
   endfunction
 
@@ -234,7 +248,7 @@ module tb_cbd_conservation;
     c_set.policy = policy_e'(draw_below(3));
     c_set.frame_start = draw_frame_start(c_now_init);
     for (int f = 0; f < 4; f++) c_length[f] = FRAME_LEN_W'(512 + draw_below(1500));
-    for (int row = 0; row < NUM_LINKS; row++) c_accept[row] = NUM_LINKS'($urandom());
+    for (int row = 0; row < NUM_LINKS; row++) c_accept[row] = NUM_LINKS'(draw32());
     for (int link = 0; link < NUM_LINKS; link++) c_enable[link] = draw_below(8) != 0;
     c_silent_timeout = SILENT_W'(SILENT_TIMEOUT_MIN + draw_below(64));
     c_lateness = LATENESS_W'(chance(80) ? draw_below(100) : draw_below(2000));
@@ -266,7 +280,7 @@ module tb_cbd_conservation;
     s_set.delay = DELAY_W'(draw_below(int'(DELAY_MAX) + 1));
     s_set.policy = policy_e'(draw_below(3));
     s_set.frame_length = FRAME_LEN_W'(int'(CLOSE_DELAY >> SUBTICK_W) + 1 + draw_below(1500));
-    for (int row = 0; row < NUM_LINKS; row++) s_accept[row] = NUM_LINKS'($urandom());
+    for (int row = 0; row < NUM_LINKS; row++) s_accept[row] = NUM_LINKS'(draw32());
 
     m_now_init = draw_now();
     m_frame_start = draw_frame_start(m_now_init);
@@ -387,8 +401,9 @@ module tb_cbd_conservation;
       spread = 16;
     end
 
-    for (int cycle = 0; cycle < RUN_CYCLES; cycle++) begin
+    for (int cycle = 0; cycle < RUN_CYCLES + LATE_TAIL_CYCLES; cycle++) begin
       @(negedge clk);
+      late_draws = cycle >= RUN_CYCLES;
       tail = cycle >= RUN_CYCLES - TAIL_CYCLES;
       if (cycle == RUN_CYCLES - TAIL_CYCLES) begin
         tail_done = '0;
@@ -444,16 +459,16 @@ module tb_cbd_conservation;
         3, 4, 5, 6, 7: s_item_kind = ITEM_WMARK;
         default: s_item_kind = ITEM_SINGLE;
       endcase
-      s_time_step  = chance(50) ? STEP_W'(draw_below(64)) : STEP_W'($urandom());
-      s_wmark_step = chance(70) ? '0 : STEP_W'($urandom());
+      s_time_step  = chance(50) ? STEP_W'(draw_below(64)) : STEP_W'(draw32());
+      s_wmark_step = chance(70) ? '0 : STEP_W'(draw32());
       if (tail) begin
         s_item_kind  = ITEM_WMARK;
         s_wmark_step = '1;
       end
-      s_module = 2'($urandom());
-      s_energy = ENERGY_W'($urandom());
+      s_module = 2'(draw32());
+      s_energy = ENERGY_W'(draw32());
       s_pileup = chance(20);
-      s_crystal = CRYSTAL_W'($urandom());
+      s_crystal = CRYSTAL_W'(draw32());
       s_slot = fslot_t'(2'(draw_below(4)));
 
       // Merge stage: the tail sends each link one bound far ahead
@@ -491,6 +506,7 @@ module tb_cbd_conservation;
       g_word_payload = 62'(draw64());
     end
 
+    late_draws = 1'b0;
     @(negedge clk);
     if (run_drained[0]) chain_drained++;
     if (run_drained[1]) sorter_drained++;
