@@ -263,7 +263,8 @@ module tb_cbd_merge;
 
   // Arm requests. The root answers four cycles after a request and must hold W still from the
   // cycle after it, so its answer is decided against that W. An accepted arm holds W from the
-  // answer cycle on, and the root's own hold needs no history.
+  // answer cycle on, so the apply checks use arm_hold of the cycle itself, not the history of
+  // i_armed.
   logic       arm_asking = 1'b0;
   longint     arm_ask_at = -1;
   longint     arm_check_at = -1;
