@@ -165,12 +165,14 @@ A silent link offers local time minus ``LATENESS``. That keeps W moving when lin
 when every link is silent. The root also never moves W to local time minus 6 ticks or beyond, even when every
 link stamps ahead of local time. A stop takes 7 cycles to reach the root's decisions, so the stop time is
 always known before W can pass it. The hold point is capped at W + 2^30 units, inside the key window of every
-head, so a 37-bit key compare decides. The hold is lifted once the view shows the last frame, and the
-end-of-stream item is never held. At a stop each leaf, once its link is drained, offers an end-of-stream item
-that the nodes order after every key. The root closes the last frame only when that item reaches it, and it
-counts every single past the last close point as ``range`` in the last frame instead of releasing it, so
-nothing stays behind in the merge. Drops and dead ticks at or after the stop time are put in the last frame by
-the ingress, as described under link ingress.
+head, so a 37-bit key compare decides. ``APPLY_TIME`` and the frame boundaries are compared on all 56 bits in
+the compare stages, so they need no cap. Items at or below W never wait for the hold, and while the hold point
+is still below W after a start far ahead of local time, only the moves of W wait. The hold is lifted once the
+view shows the last frame, and the end-of-stream item is never held. At a stop each leaf, once its link is
+drained, offers an end-of-stream item that the nodes order after every key. The root closes the last frame
+only when that item reaches it, and it counts every single past the last close point as ``range`` in the last
+frame instead of releasing it, so nothing stays behind in the merge. Drops and dead ticks at or after the stop
+time are put in the last frame by the ingress, as described under link ingress.
 
 W travels in the stream. Every item the root sends to the sorter carries the W published with it, and a
 stage acts only on a W that arrived behind the singles it covers. Because the stream stalls as a whole, no
@@ -302,11 +304,12 @@ Control and apply
 -----------------
 
 Acquisition settings are shadowed. Software writes the shadow copies and ``APPLY_TIME`` and arms. The arm goes
-to the root, which stops W for three cycles, compares that W with ``APPLY_TIME`` and holds W there from the
-next cycle if it takes the arm. The register file answers the write with the root's decision, so the check and
-the hold can never disagree. The root publishes W = ``APPLY_TIME`` and then inserts the apply marker, so every
-window that ends before ``APPLY_TIME`` is resolved under the old settings whatever the heartbeat timing. Each
-stage loads the new set when the marker reaches it, and frame settings reach frames through the descriptors.
+to the root, which stops W for three cycles, compares that W with ``APPLY_TIME`` and, if it takes the arm,
+holds W at or below ``APPLY_TIME`` from the next cycle on. The register file answers the write with the root's
+decision, so the check and the hold can never disagree. The root publishes W = ``APPLY_TIME`` and then inserts
+the apply marker, so every window that ends before ``APPLY_TIME`` is resolved under the old settings whatever
+the heartbeat timing. Each stage loads the new set when the marker reaches it, and frame settings reach frames
+through the descriptors.
 
 Budgets
 -------
@@ -315,3 +318,10 @@ At 450 MHz the cycle is 2222 ps and a 32-bit add takes about 1100 ps at the slow
 is ``LATENESS`` + ``DELAY`` + 64 cycles from the link port to a single's decision. The waits on event time
 take ``LATENESS``, ``DELAY`` and ``WINDOW``, and the pipeline takes the rest. The reference scan runs 8 Mcps
 on every link, which is 0.57 singles per cycle at the sorter.
+
+With nothing holding it, a single leaves the merge root 10 + log2(``NUM_LINKS``) cycles after its leaf takes
+it (15 at 32 links), and at most that plus 6 cycles after its leaf takes the last bound that held it (21 at 32
+links, checked in the ``merge`` unit test). The local-time hold keeps a single until local time has passed it
+by more than 6 ticks, which counts against the latency target only when ``LATENESS`` is below 7 ticks. Each
+arm that reaches the root stops its decisions for 3 cycles. An ``ARM`` write takes at least 9 cycles from
+request to response, so even a host that repeats refused arms stops the root for at most a third of the time.

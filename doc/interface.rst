@@ -154,13 +154,14 @@ The link index is the module index, so a single's module is the link it arrived 
 The link contract
 ~~~~~~~~~~~~~~~~~
 
-A link sends its words in non-decreasing time. A heartbeat at time h promises that no later single from
-that link is earlier than h (a single at exactly h may still follow). The ASIC sends an epoch word before the
-first word after its 40-bit time wraps. The heartbeat lateness bound ``LATENESS`` (register, ticks) is the
-largest lag of a link's words behind the local time base, so no word from a healthy link is earlier than
-local time minus ``LATENESS`` when it arrives. A link that revives after silence obeys the same bound.
-The block does not rely on the contract for safety. A link that breaks it loses its own singles (as
-``order`` or ``late``) and holds W for the others only until it is silent or lagging (see below).
+A link sends its words in non-decreasing time. A heartbeat at time h promises that no later single from that
+link is earlier than h (a single at exactly h may still follow). The ASIC sends an epoch word before the first
+word after its 40-bit time wraps. The heartbeat lateness bound ``LATENESS`` (register, ticks) is the largest
+lag of a link's words behind the local time base, so no word from a healthy link is earlier than local time
+minus ``LATENESS`` when it arrives. A link that revives after silence obeys the same bound. A link may stamp
+its words ahead of local time, but the lead adds to the FIFO budget below. The block does not rely on the
+contract for safety. A link that breaks it loses its own singles (as ``order`` or ``late``) and holds W for
+the others only until it is silent or lagging (see below).
 
 Ingress rules
 ~~~~~~~~~~~~~
@@ -267,12 +268,20 @@ words a link sends in that time well below 70 at its highest rate, because a sin
 full is lost as ``overflow``.
 
 As an example, take the rated 8 Mcps per link (0.0178 singles per cycle) with a heartbeat every 64 ticks
-(0.0156 per cycle), and healthy words that arrive at their own time, which is the worst case. The reset
-values (``LATENESS`` 1024, ``SILENT_TIMEOUT`` 256) hold W for at most 1288 cycles, in which a link sends
-22.9 singles and 20.1 heartbeats on average, 43 words in all. Filling the 70 entries then takes 50 singles,
-5.6 standard deviations above the mean, so the reset values meet the budget at the rated load. A longer
-timeout does not. With ``SILENT_TIMEOUT`` at 1024 a link sends 68.7 words on average and overflows in about
-one case in three, and at 4096 it sends 171.
+(0.0156 per cycle), and healthy words that arrive at their own time. The reset values (``LATENESS`` 1024,
+``SILENT_TIMEOUT`` 256) hold W for at most 1288 cycles, in which a link sends 22.9 singles and 20.1 heartbeats
+on average, 43 words in all. Filling the 70 entries then takes 50 singles, 5.6 standard deviations above the
+mean, so the reset values meet the budget at the rated load. A longer timeout does not. With
+``SILENT_TIMEOUT`` at 1024 a link sends 68.7 words on average and overflows in about one case in three, and at
+4096 it sends 171.
+
+Words stamped ahead of local time stay in the link until local time has passed them by more than 6 ticks
+(see merge order and the watermark). A link whose words lead local time by A ticks therefore keeps each of
+them up to A + 7 cycles longer, and the budget must add that time to the wait. At the rated load and the
+reset values, a lead of 100 ticks gives 1,395 cycles and 46.6 words on average, and filling the 70 entries
+takes 49 singles, 4.9 standard deviations above the mean. A lead of 500 ticks gives 1,795 cycles and 59.9
+words, and a link then overflows in about one case in 25. With no link holding W, a lead of 1,000 ticks
+keeps 33.6 words on average.
 
 A short ``SILENT_TIMEOUT`` asks more of the detectors. A link that sends no word for ``SILENT_TIMEOUT``
 cycles counts as silent until its next word revives it. If its last words are still waiting in its FIFO
@@ -294,11 +303,12 @@ reordered into the stream.
 A silent or lagging link offers the silent bound, so W stays finite and follows local time when links
 pause or fall behind.
 
-W is also held behind local time. A decision of the merge in a cycle with local time L leaves W before L - 6
-ticks, however far ahead of local time the links stamp their words. The merge therefore releases a single,
-inserts an apply marker and closes a frame only once local time has passed its time by more than 6 ticks. For
-example, with every link sending heartbeats 500 ticks ahead of local time, a single stamped at tick 20,100 is
-not released before local time reaches tick 20,107, and W then stays at that single's time until the merge
+W is also held behind local time. The merge never raises W to L - 6 ticks or beyond, where L is the local time
+of the cycle in which it decides, however far ahead of local time the links stamp their words. Singles and
+bounds at or below W, and late singles, are never held. The merge therefore releases a single, inserts an
+apply marker and closes a frame only once local time has passed its time by more than 6 ticks. For example,
+with every link sending heartbeats 500 ticks ahead of local time, a single stamped at tick 20,100 is not
+released before local time reaches tick 20,107, and W then stays at that single's time until the merge
 releases the next item. The hold ends once a stop has set the last frame (see start and stop). The silent
 bound lies at least 8 ticks behind local time, so the hold never holds it back.
 
@@ -1058,7 +1068,8 @@ shadow registers get SLVERR.
 
 An arm that passes every other check goes to the merge, which decides it against the W it publishes in the
 cycle it takes the arm, 5 cycles before ``BVALID`` of the write rises. W does not move from that cycle until
-the merge has decided. An accepted arm holds W at or below ``APPLY_TIME`` until the apply marker is in, so
+the merge has decided, which takes 3 cycles. A reset in that time drops the arm and its response, as it does
+for any access in flight. An accepted arm holds W at or below ``APPLY_TIME`` until the apply marker is in, so
 an arm answered OKAY gives the new set to every single at or after ``APPLY_TIME``. The response to such an
 ``ARM`` write comes 5 cycles later than the response to any other write.
 
