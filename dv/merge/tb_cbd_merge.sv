@@ -273,6 +273,8 @@ module tb_cbd_merge;
   logic       hold_check = 1'b0;
   int unsigned arm_refused_count = 0;
   int unsigned arm_close_count = 0;
+  int unsigned arm_far_count = 0;
+  int unsigned arm_answer_count = 0;
 
   task automatic set_view();
     while (boundary.size() < frame_index + 3) begin
@@ -342,9 +344,12 @@ module tb_cbd_merge;
                        apply_units));
       end
       arm_asking = 1'b0;
+      arm_answer_count++;
       if (arm_ok) begin
         arm_hold = 1'b1;
         armed_model = 1'b1;
+        // A far arm is dropped after a while, as a stop would, so that arming goes on
+        if (time_before(to_units(now + tick_t'(1 << 24)), apply_units)) disarm_at = longint'(cycle) + 3000;
         apply_seen = 1'b0;
         apply_wmark_seen = 1'b0;
       end else begin
@@ -617,8 +622,12 @@ module tb_cbd_merge;
         arm_req_model = 1'b1;
       end else if (!armed_model && !arm_asking && disarm_at < 0 && traffic_on
                    && $urandom_range(0, 999_999) < arm_per_million) begin
-        // Half of the arms land a few ticks around W, where the answer can go either way
-        if ($urandom_range(0, 1) == 0) begin
+        // Half of the arms land a few ticks around W, where the answer can go either way. A few
+        // lie past the key window, and must not stop W before their time.
+        if ($urandom_range(0, 15) == 0) begin
+          apply_time_model = now + tick_t'((1 << 24) + (1 << 23));
+          arm_far_count++;
+        end else if ($urandom_range(0, 1) == 0) begin
           apply_time_model = now + tick_t'($urandom_range(20, 900));
         end else begin
           apply_time_model = tick_t'(wmark >> SUBTICK_W) + tick_t'($urandom_range(0, 8)) - tick_t'(2);
@@ -1501,8 +1510,8 @@ module tb_cbd_merge;
     $display("merge: with every link sending late singles at once, at most %0d cycles",
              late_wait_loaded);
     if (late_wait_seen > LATE_BOUND) fail("late event too long after W passed the single");
-    $display("merge: %0d arms, %0d of them close to W, %0d refused", apply_count + arm_refused_count,
-             arm_close_count, arm_refused_count);
+    $display("merge: %0d arms, %0d of them close to W, %0d far ahead, %0d refused",
+             arm_answer_count, arm_close_count, arm_far_count, arm_refused_count);
     if (close_count == 0 || apply_count == 0 || rebind_count == 0 || root_late_count == 0
         || arm_refused_count == 0) begin
       fail("a marker, rebind or root-late case never happened");
