@@ -275,6 +275,9 @@ module tb_cbd_merge;
   int unsigned arm_close_count = 0;
   int unsigned arm_far_count = 0;
   int unsigned arm_answer_count = 0;
+  logic       far_armed = 1'b0;
+  int unsigned far_checked = 0;
+  time_t      far_wmark;
 
   task automatic set_view();
     while (boundary.size() < frame_index + 3) begin
@@ -349,7 +352,11 @@ module tb_cbd_merge;
         arm_hold = 1'b1;
         armed_model = 1'b1;
         // A far arm is dropped after a while, as a stop would, so that arming goes on
-        if (time_before(to_units(now + tick_t'(1 << 24)), apply_units)) disarm_at = longint'(cycle) + 3000;
+        if (time_before(to_units(now + tick_t'(1 << 24)), apply_units)) begin
+          disarm_at = longint'(cycle) + 3000;
+          far_wmark = wmark;
+          far_armed = 1'b1;
+        end
         apply_seen = 1'b0;
         apply_wmark_seen = 1'b0;
       end else begin
@@ -616,6 +623,11 @@ module tb_cbd_merge;
       if (apply_inserted && !armed) fail("apply inserted while not armed");
       if (armed_model && apply_seen && disarm_at < 0) disarm_at = longint'(cycle) + 20;
       if (disarm_at >= 0 && longint'(cycle) >= disarm_at) begin
+        if (far_armed && traffic_on) begin
+          far_checked++;
+          if (!time_before(far_wmark, wmark)) fail("W stood still while a far arm was held");
+        end
+        far_armed = 1'b0;
         armed_model = 1'b0;
         disarm_at = -1;
       end else if (arm_asking && arm_ask_at == longint'(cycle)) begin
@@ -896,6 +908,7 @@ module tb_cbd_merge;
   function automatic time_t begin_stop();
     traffic_on = 1'b0;
     armed_model = 1'b0;
+    far_armed = 1'b0;
     disarm_at = -1;
     stop_time_model = now;
     stopping_model = 1'b1;
@@ -1510,8 +1523,8 @@ module tb_cbd_merge;
     $display("merge: with every link sending late singles at once, at most %0d cycles",
              late_wait_loaded);
     if (late_wait_seen > LATE_BOUND) fail("late event too long after W passed the single");
-    $display("merge: %0d arms, %0d of them close to W, %0d far ahead, %0d refused",
-             arm_answer_count, arm_close_count, arm_far_count, arm_refused_count);
+    $display("merge: %0d arms, %0d of them close to W, %0d far ahead (%0d held through traffic), %0d refused",
+             arm_answer_count, arm_close_count, arm_far_count, far_checked, arm_refused_count);
     if (close_count == 0 || apply_count == 0 || rebind_count == 0 || root_late_count == 0
         || arm_refused_count == 0) begin
       fail("a marker, rebind or root-late case never happened");
