@@ -194,7 +194,7 @@ module cbd_ctrl_modes
           end
         end
 
-        // The root holds W at APPLY_TIME from the cycle it takes the arm
+        // The root holds W at or below APPLY_TIME from the cycle it takes the arm
         ARM_ASK: begin
           if (i_arm_answer) begin
             arm_state_r     <= i_arm_ok ? ARM_ARMED : ARM_IDLE;
