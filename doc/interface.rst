@@ -154,13 +154,14 @@ The link index is the module index, so a single's module is the link it arrived 
 The link contract
 ~~~~~~~~~~~~~~~~~
 
-A link sends its words in non-decreasing time. A heartbeat at time h promises that no later single from
-that link is earlier than h (a single at exactly h may still follow). The ASIC sends an epoch word before the
-first word after its 40-bit time wraps. The heartbeat lateness bound ``LATENESS`` (register, ticks) is the
-largest lag of a link's words behind the local time base, so no word from a healthy link is earlier than
-local time minus ``LATENESS`` when it arrives. A link that revives after silence obeys the same bound.
-The block does not rely on the contract for safety. A link that breaks it loses its own singles (as
-``order`` or ``late``) and holds W for the others only until it is silent or lagging (see below).
+A link sends its words in non-decreasing time. A heartbeat at time h promises that no later single from that
+link is earlier than h (a single at exactly h may still follow). The ASIC sends an epoch word before the first
+word after its 40-bit time wraps. The heartbeat lateness bound ``LATENESS`` (register, ticks) is the largest
+lag of a link's words behind the local time base, so no word from a healthy link is earlier than local time
+minus ``LATENESS`` when it arrives. A link that revives after silence obeys the same bound. A link may stamp
+its words ahead of local time, but the lead adds to the FIFO budget below. The block does not rely on the
+contract for safety. A link that breaks it loses its own singles (as ``order`` or ``late``) and holds W for
+the others only until it is silent or lagging (see below).
 
 Ingress rules
 ~~~~~~~~~~~~~
@@ -269,12 +270,21 @@ well below 72 at its highest rate, because a single that finds the FIFO and the 
 lost as ``overflow``.
 
 As an example, take the rated 8 Mcps per link (0.0178 singles per cycle) with a heartbeat every 64 ticks
-(0.0156 per cycle), and healthy words that arrive at their own time, which is the worst case. The reset
-values (``LATENESS`` 1024, ``SILENT_TIMEOUT`` 256) hold W for at most 1288 cycles, in which a link sends
-22.9 singles and 20.1 heartbeats on average, 43 words in all. Filling the 72 entries then takes 52 singles,
-6.1 standard deviations above the mean, so the reset values meet the budget at the rated load. A longer
-timeout does not. With ``SILENT_TIMEOUT`` at 1024 a link sends 68.7 words on average and overflows in about
-one case in three, and at 4096 it sends 171.
+(0.0156 per cycle), and healthy words that arrive at their own time. The reset values (``LATENESS`` 1024,
+``SILENT_TIMEOUT`` 256) hold W for at most 1288 cycles, in which a link sends 22.9 singles and 20.1
+heartbeats on average, 43 words in all. Filling the 72 entries then takes 52 singles, 6.1 standard
+deviations above the mean, so the reset values meet the budget at the rated load. A longer timeout does
+not. With ``SILENT_TIMEOUT`` at 1024 a link sends 68.7 words on average and overflows in about one case in
+three, and at 4096 it sends 171.
+
+Words stamped ahead of local time stay in the link until local time has passed them by more than 6 ticks
+(see merge order and the watermark). A link whose words lead local time by A ticks therefore keeps each of
+them up to A + 7 cycles longer, and the budget must add that time to the wait. At the rated load and the
+reset values, a lead of 100 ticks gives 1,395 cycles and 46.6 words on average, and filling the 72 entries
+takes 51 singles, 5.3 standard deviations above the mean. A lead of 500 ticks gives 1,795 cycles and 60.0
+words, filling the entries takes 44 singles, 2.1 standard deviations above the mean, and a link then
+overflows in about one case in 40. With no link holding W, a lead of 1,000 ticks keeps 33.6 words on
+average.
 
 A short ``SILENT_TIMEOUT`` asks more of the detectors. A link that sends no word for ``SILENT_TIMEOUT``
 cycles counts as silent until its next word revives it. If its last words are still waiting in its FIFO
@@ -296,8 +306,18 @@ reordered into the stream.
 A silent or lagging link offers the silent bound, so W stays finite and follows local time when links
 pause or fall behind.
 
+W is also held behind local time. The merge never raises W to L - 6 ticks or beyond, where L is the local time
+of the cycle in which it decides, however far ahead of local time the links stamp their words. Singles and
+bounds at or below W, and late singles, are never held. The merge therefore releases a single, inserts an
+apply marker and closes a frame only once local time has passed its time by more than 6 ticks. For example,
+with every link sending heartbeats 500 ticks ahead of local time, a single stamped at tick 20,100 is not
+released before local time reaches tick 20,107, and W then stays at that single's time until the merge
+releases the next item. The hold ends once a stop has set the last frame (see start and stop). The silent
+bound lies at least 8 ticks behind local time, so the hold never holds it back.
+
 A single that is 2^30 units (about 18 ms) or more ahead of W waits in its leaf until W comes within that
-distance. Its link then holds back the rest of its words, and its FIFO can overflow.
+distance. Because of the hold, this applies to every single stamped that far ahead of local time. Its
+link then holds back the rest of its words, and its FIFO can overflow.
 
 At a stop, each link's leaf signals the end of its stream once the link's FIFO and the leaf are empty. The
 end of a stream sorts after every key and carries the stop bound, which is the stop time plus the close
@@ -314,10 +334,11 @@ Release bound
 
 With no link silent and every link that is not lagging keeping its words within ``LATENESS`` of local
 time, a single reaches its decision (both windows resolved and its outcome counted) within ``LATENESS`` +
-``DELAY`` + 64 cycles of arriving at its link port, where ``DELAY`` is taken in ticks. A quiet link that is
-not yet silent holds W at its last bound, so singles of other links wait for it and the bound does not
-apply to them. The merge releases a single within the number of cycles given in the architecture document
-once W has passed it.
+``DELAY`` + 64 cycles of arriving at its link port, where ``DELAY`` is taken in ticks. For a single stamped
+ahead of local time the bound counts from the cycle in which local time reaches its stamp, when that comes
+after its arrival. A quiet link that is not yet silent holds W at its last bound, so singles of other links
+wait for it and the bound does not apply to them. The merge releases a single within the number of cycles
+given in the architecture document once W has passed it.
 
 Coincidence rules
 -----------------
@@ -555,8 +576,8 @@ TREADY of the enabled links rises) to the cycle before the stop cycle (the first
 holds TREADY low).
 A cycle whose local time is before ``FRAME_START`` or at or after the stop time counts nowhere. A tick
 also counts nowhere when its frame is not open in its own cycle. That happens only when W lags the local
-time by more than the length of the frame before it, so that the frame has not opened yet, or when links
-stamp their words ahead of the local time and W has already closed it.
+time by more than the length of the frame before it, so that the frame has not opened yet. A frame never
+closes while local time is still inside it, because W stays behind local time.
 
 .. list-table::
    :header-rows: 1
@@ -973,7 +994,8 @@ Writing 1 to ``ENABLE`` while stopped starts acquisition: every buffer and windo
 settings become active, W starts at ``FRAME_START`` and frame 0 starts there. The write gets SLVERR and
 nothing starts when ``FRAME_START`` is earlier than the local time of the cycle in which the start takes
 effect (equal is accepted), or when the shadow set is invalid (see arming). TREADY rises one cycle after the
-start takes effect. Writing 1 while running has no effect.
+start takes effect. Writing 1 while running has no effect. Since W starts at or ahead of local time, the
+merge releases nothing until local time has passed ``FRAME_START`` by more than 6 ticks.
 
 Writing 0 to ``ENABLE`` while running stops acquisition. The stop time is the local time of the stop cycle,
 the first cycle in which the stop holds TREADY low. Every link's TREADY falls, the merge drains, any arm whose marker has not been inserted is cancelled, and the frame
@@ -984,7 +1006,10 @@ nothing. The DMA keeps writing what it holds.
 
 Every single taken before TREADY fell is counted exactly once, in one frame of this run. A single before
 the stop time is counted as it would be during the run. A single at or after the stop time is counted
-``range`` in the last frame, however far ahead it is. The merge releases those at or before the close
+``range`` in the last frame, however far ahead it is. This holds however far ahead of local time the links
+stamp their words, because the stop reaches the merge 7 cycles after the stop cycle, and until then W stays
+6 ticks behind local time. No single at or after the stop time is released before the stop is known, and
+the frame that holds the stop time cannot have closed. The merge releases those at or before the close
 point of the last frame (the stop time plus the close delay) to the sorter with that slot, and counts the
 later ones itself, without releasing them, before the last close marker. The released ones take part in
 windows as usual, and their pairs form records and count in the last frame. The last close marker is inserted only once
@@ -1057,9 +1082,16 @@ The acquisition settings (0x200 to 0x238 and ``ACCEPT``) are shadowed. At start 
 While running, software writes the shadow copies and ``APPLY_TIME`` and writes ``COMMAND.ARM``. Arming
 checks the set and refuses it with SLVERR and ``IRQ_STATUS.ARM_REFUSED`` when ``DELAY`` <= ``WINDOW``,
 ``WINDOW`` is 0 or above 1024, the frame length is outside ``FRAME_LEN_MIN`` to 2^40 - 2^23 ticks,
-``ENERGY_LOW`` is above ``ENERGY_HIGH``, ``POLICY`` is 3, ``APPLY_TIME`` is not later than W as published in
-the cycle the write is accepted, acquisition is not running, or a set is already armed. While a set is armed,
-writes to the shadow registers get SLVERR.
+``ENERGY_LOW`` is above ``ENERGY_HIGH``, ``POLICY`` is 3, ``APPLY_TIME`` is not later than W when the merge
+takes the arm, acquisition is not running, or a set is already armed. While a set is armed, writes to the
+shadow registers get SLVERR.
+
+An arm that passes every other check goes to the merge, which decides it against the W it publishes in the
+cycle it takes the arm, 5 cycles before ``BVALID`` of the write rises. W does not move from that cycle until
+the merge has decided, which takes 3 cycles. A reset in that time drops the arm and its response, as it does
+for any access in flight. An accepted arm holds W at or below ``APPLY_TIME`` until the apply marker is in, so
+an arm answered OKAY gives the new set to every single at or after ``APPLY_TIME``. The response to such an
+``ARM`` write comes 5 cycles later than the response to any other write.
 
 The armed set takes effect at ``APPLY_TIME``, by the timestamps of the singles, never by their arrival.
 
@@ -1108,6 +1140,9 @@ Meeting requests
      - The read returns the value before the write
    * - ``ARM`` and a stop in the same cycle
      - The stop wins and the arm is refused
+   * - ``ARM`` while W is about to reach ``APPLY_TIME``
+     - W stands still while the merge decides. The arm is refused when W is at or past ``APPLY_TIME`` in
+       the cycle the merge takes it, and is otherwise applied to every single at or after ``APPLY_TIME``
    * - A stop after the apply marker was inserted
      - The apply completes, then the run stops
    * - A ring base or size write while running, stopping, or while the DMA is not idle
