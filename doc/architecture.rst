@@ -164,7 +164,9 @@ the output never goes backwards.
 
 A silent link offers local time minus ``LATENESS``. That keeps W moving when links pause, and keeps it
 finite when every link is silent. At a stop each leaf, once its link is drained, offers an end-of-stream
-item that the nodes order after every key. The root closes the last frame only when that item reaches it,
+item that the nodes order after every key. A link is drained once its FIFO is empty and no word it took is
+still on its way there, so a silent link revived by a word in the last cycles before the stop cycle ends its
+stream behind that word. The root closes the last frame only when the end-of-stream item reaches it,
 and it counts every single past the last close point as ``range`` in the last frame instead of releasing
 it, so nothing stays behind in the merge. Drops and dead ticks at or after the stop time are put in the
 last frame by the ingress, as described under link ingress.

@@ -728,6 +728,9 @@ Every scenario runs on the small build unless marked large.
    * - ``stop_rerun``
      - A stop under 8 Mcps on every link with singles stamped after the stop time and past the close point
        of the last frame, then a second run and its stop. Every single taken is counted in its run
+   * - ``stop_last_singles``
+     - Singles taken 1 to 6 cycles before the stop cycle on links silent until then, one of them behind a
+       heartbeat, and on links with traffic, in two runs. A single offered in the stop cycle is refused
    * - ``link_reenable_gaps``
      - Each link disabled for 500 to 4000 cycles under traffic, holding two singles and a heartbeat,
        released after the short gaps and ``late`` after the long ones

@@ -872,15 +872,16 @@ module cbd_link_ingress
   // Only a word accepted in time order revives a silent link, so a link whose words are all
   // rejected stays silent and never holds the merge. The leaf's silent bound keeps a margin for
   // the cycles a reviving word spends before its order check. After a stop, a link with a refile
-  // to do is not silent, even if it was before, so that its stream ends only once the refile is
-  // done.
+  // to do or a word still in flight is not silent, even if it was before, so that its stream ends
+  // only once both are done. The stop bound has no such margin, and a reviving word taken up to 3
+  // cycles before the stop cycle is checked only after the leaf has seen the stop.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       silent_r <= 1'b1;
     end else if (i_start) begin
       silent_r <= 1'b0;
     end else if (silent_r) begin
-      silent_r <= !timer_restart && !refile_stopped;
+      silent_r <= !timer_restart && !refile_stopped && (i_run || !busy);
     end else begin
       silent_r <= !taken && !busy && !refile_stopped && (!link_on || timer_r >= i_silent_timeout);
     end
