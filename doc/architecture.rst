@@ -169,11 +169,15 @@ always known before W can pass it. The hold point is capped at W + 2^30 units, i
 head, so a 37-bit key compare decides. ``APPLY_TIME`` and the frame boundaries are compared on all 56 bits in
 the compare stages, so they need no cap. Items at or below W never wait for the hold, and while the hold point
 is still below W after a start far ahead of local time, only the moves of W wait. The hold is lifted once the
-view shows the last frame, and the end-of-stream item is never held. At a stop each leaf, once its link is
-drained, offers an end-of-stream item that the nodes order after every key. The root closes the last frame
-only when that item reaches it, and it counts every single past the last close point as ``range`` in the last
-frame instead of releasing it, so nothing stays behind in the merge. Drops and dead ticks at or after the stop
-time are put in the last frame by the ingress, as described under link ingress.
+view shows the last frame, and the end-of-stream item is never held.
+
+At a stop each leaf, once its link is drained, offers an end-of-stream item that the nodes order after every
+key. A link is drained once its FIFO is empty and no word it took is still on its way there, so a silent link
+revived by a word in the last cycles before the stop cycle ends its stream behind that word. The root closes
+the last frame only when the end-of-stream item reaches it, and it counts every single past the last close
+point as ``range`` in the last frame instead of releasing it, so nothing stays behind in the merge. Drops and
+dead ticks at or after the stop time are put in the last frame by the ingress, as described under link
+ingress.
 
 W travels in the stream. Every item the root sends to the sorter carries the W published with it, and a
 stage acts only on a W that arrived behind the singles it covers. Because the stream stalls as a whole, no
