@@ -149,12 +149,10 @@ The list-mode records found plus those counted lost fall 7 short of the 6,892 pa
 The specification rates the large build at 256 Mcps but does not say under which settings no single may
 be lost, so we report it as a missed rate rather than a wrong count.
 
-``reset_one_cycle`` was swept without knobs at seeds 1 to 60, and every seed passes except 29, which is
-kept as the known-failing ``reset_one_cycle_seed29``. In its last run link 1 takes a heartbeat and then a
-single in the two cycles before its stop cycle. The single lies 870 ticks before the stop time, but it
-never reaches the sorter and no drop or late event counts it, so frame 1 counts one single less than
-the ports took. The same single is lost when every reset of the scenario lasts 16 cycles, so the
-one-cycle resets do not cause it.
+``reset_one_cycle`` was swept without knobs at seeds 1 to 60. Seed 29 found a single lost at a stop,
+taken by a silent link in the cycle before its stop cycle. The link ended its stream before the word
+reached its FIFO. It is kept as ``reset_one_cycle_seed29`` beside the directed ``stop_last_singles``, and
+both pass since the ingress holds a stopped link out of silence while a word is on its way.
 
 Scenarios
 ---------
@@ -744,9 +742,9 @@ Every scenario runs on the small build unless marked large.
      - One-cycle resets at seeded random cycles under traffic with every interrupt enabled: one in a
        run after an earlier run of the same reset period has stopped, and three from 0 to 300 cycles
        after the ``ENABLE`` = 0 write, one of them inside frame 0. A last run checks the block after them
-   * - ``reset_one_cycle_seed29`` (known-failing)
-     - ``reset_one_cycle`` at sweep seed 29, where a single taken in the cycle before the stop cycle is
-       lost
+   * - ``reset_one_cycle_seed29``
+     - ``reset_one_cycle`` at sweep seed 29, where a silent link takes a single in the cycle before the
+       stop cycle
    * - ``reset_first_cycle``
      - Reset with bursts outstanding, forced by holding the write responses back for 2000 cycles
        before it, with the memory stalling 70% of cycles, link words in the last
