@@ -76,7 +76,9 @@ class Generator:
         self.header = []
         self.directives = [f"#@ scenario {name}"]
         self.accesses = []
+        self.expanded = 0
         self.words = []
+        self.rises = []
         self.spans = []
         self.syncs = []
         self.resets = []
@@ -146,8 +148,8 @@ class Generator:
 
     # Expressions
 
-    def evaluate(self, text, cycle=0):
-        names = dict(L=self.local(cycle), S=self.frame_start, C=cycle, ms=450_000, us=450,
+    def evaluate(self, text, cycle=0, local=None):
+        names = dict(L=self.local(cycle) if local is None else local, S=self.frame_start, C=cycle, ms=450_000, us=450,
                      NS=57.6, W=self.window, D=self.delay)
         try:
             value = eval(text, {"__builtins__": {}, "int": int, "round": round}, names)
@@ -286,7 +288,8 @@ class Generator:
             if len(words) > 3 and "/" in words[3]:
                 mask, value = (self.evaluate(part) for part in words[3].split("/"))
                 cycle = self.access(cycle, "R", words[2], None)
-                self.directives.append(f"#@ expect {len(self.accesses) - 1} {mask} {value}")
+                index = len(self.accesses) - 1 + self.expanded
+                self.directives.append(f"#@ expect {index} {mask} {value}")
             else:
                 value = self.evaluate(words[3], cycle) if len(words) > 3 else None
                 self.access(cycle, "R", words[2], value)
@@ -328,6 +331,8 @@ class Generator:
                 raise ScenarioError(f"time_load command lands at {cycle}, not {planned}")
         elif key == "arm":
             self.arm(words, options)
+        elif key == "arm_near":
+            self.arm_near(words, options)
         elif key == "sync":
             self.syncs.append(int(words[1], 0))
         elif key == "reset":
@@ -369,6 +374,21 @@ class Generator:
                                      options.get("shadow")) + ACCESS_SPACING
         self.access(cycle, "W", "COMMAND", cbd_model.COMMAND_ARM, response)
 
+    def arm_near(self, words, options):
+        """Shadow writes, then an arm that the testbench places a few ticks past the W it reads."""
+        cycle = int(words[1], 0)
+        for text in words[2:]:
+            if text.startswith("lead="):
+                continue
+            name, value = self.setting(text, cycle)
+            cycle = self.write_named(cycle, name, value) + ACCESS_SPACING
+        cycle = self.access(cycle, "W", "APPLY_TIME_HI", self.local(cycle) >> 32) + ACCESS_SPACING
+        cycle = max(cycle, self.next_access)
+        self.next_access = cycle + 4 * ACCESS_SPACING
+        # The testbench sends four accesses for this line
+        self.expanded += 3
+        self.accesses.append((cycle, f"arm_near {cycle} {self.evaluate(options['lead'])}"))
+
     # Link words
 
     def add_word(self, cycle, link, value, movable=False):
@@ -377,6 +397,9 @@ class Generator:
     def directed(self, key, words, options):
         link = int(words[2], 0)
         movable = words[1] == "auto"
+        if "rise" in options:
+            self.after_rise(key, words, options)
+            return
         if movable:
             # Arrive with the lag of the heartbeat background, so the link stays in order.
             tick = self.evaluate(options["t"])
@@ -408,6 +431,26 @@ class Generator:
         crystal = self.evaluate(options.get("x", str(link)))
         pileup = self.evaluate(options.get("p", "0"))
         self.add_word(cycle, link, pileup << 61 | crystal << 50 | energy << 40 | low, movable)
+
+    def after_rise(self, key, words, options):
+        """A single or heartbeat offered a set number of cycles after TREADY rises, with L the
+        local time of that cycle."""
+        if key not in ("single", "heartbeat") or words[1] == "auto":
+            raise ScenarioError("rise= needs a single or heartbeat at a cycle")
+        cycle, link = int(words[1], 0), int(words[2], 0)
+        offset = self.evaluate(options["rise"])
+        if offset < 1:
+            raise ScenarioError("rise= must be at least one cycle")
+        units = self.evaluate(options.get("t", "L"), cycle, local=0) * cbd_model.UNITS_PER_TICK
+        units += self.evaluate(options.get("u", "0"), cycle)
+        low = units & cbd_model.LOW_MASK
+        if key == "heartbeat":
+            value = 2 << 62 | self.evaluate(options.get("dead", "0")) << 40 | low
+        else:
+            value = (self.evaluate(options.get("p", "0")) << 61
+                     | self.evaluate(options.get("x", str(link))) << 50
+                     | self.evaluate(options.get("e", "511")) << 40 | low)
+        self.rises.append((cycle, link, offset, value))
 
     def poisson(self, words, options):
         """Background traffic, drawn by the behavioural detectors of the testbench."""
@@ -575,6 +618,8 @@ class Generator:
         events += [(cycle, 3, line) for cycle, line in self.spans]
         events += [(cycle, 4, f"word {cycle} {link} {value:016x}")
                    for cycle, link, value in self.words]
+        events += [(cycle, 5, f"rise {cycle} {link} {offset} {value:016x}")
+                   for cycle, link, offset, value in sorted(self.rises)]
         events.sort(key=lambda event: (event[0], event[1]))
         lines += [line for _, _, line in events]
         lines.append(f"end {self.end}")

@@ -22,6 +22,9 @@ module cbd_detector
   cbd_poisson_span spans[$];
   longint          directed_cycle[$];
   logic [63:0]     directed_data[$];
+  longint          rise_after[$];
+  longint          rise_offset[$];
+  logic [63:0]     rise_data[$];
   longint          timebase_cycle[$];
   longint          timebase_tick[$];
 
@@ -54,6 +57,7 @@ module cbd_detector
   logic [63:0]     owed_epoch;
 
   longint          offered_since = -1;
+  logic            tready_previous = 1'b0;
 
   initial begin
     o_tvalid = 1'b0;
@@ -231,6 +235,27 @@ module cbd_detector
     end
   endfunction
 
+  // Words waiting for a rise of TREADY join the directed words once it comes. The time field
+  // of a single or heartbeat is an offset from local time in the cycle it is offered.
+  function automatic void place_rise_words(longint rise);
+    longint      at;
+    logic [63:0] word;
+    int          position;
+
+    while (rise_after.size() != 0 && rise_after[0] <= rise) begin
+      void'(rise_after.pop_front());
+      at = rise + rise_offset.pop_front();
+      word = rise_data.pop_front();
+      if (word[63:62] == 2'b00 || word[63:62] == 2'b10) begin
+        word[39:0] = 40'((longint'(word[39:0]) + local_time(at) * UNITS_PER_TICK) & LOW_MASK);
+      end
+      position = directed_cycle.size();
+      while (position > 0 && directed_cycle[position-1] > at) position--;
+      directed_cycle.insert(position, at);
+      directed_data.insert(position, word);
+    end
+  endfunction
+
   // Each edge: finish the handshake, draw what is due for the next cycle, and offer a word
   // when the link is free. Directed words go ahead of the background.
   always @(posedge i_clk) begin
@@ -251,6 +276,9 @@ module cbd_detector
     end else if (o_tvalid && offered_since < 0) begin
       offered_since = i_cycle;
     end
+
+    if (i_tready && !tready_previous) place_rise_words(i_cycle);
+    tready_previous = i_tready;
 
     next_cycle = i_cycle + 1;
     if (!active && spans.size() != 0 && spans[0].first <= next_cycle) open_span();

@@ -16,6 +16,9 @@ package cbd_stimulus_pkg;
     logic [3:0]  strb;
     bit          check;
     logic [1:0]  resp;
+    bit          near;
+    longint      lead;
+    int          line;
   } reg_access_t;
 
   // Background traffic of one link between two cycles, drawn by its detector
@@ -62,6 +65,9 @@ package cbd_stimulus_pkg;
     longint      word_cycle[LINKS_MAX][$];
     logic [63:0] word_data[LINKS_MAX][$];
     longint      words_total = 0;
+    longint      rise_after[LINKS_MAX][$];
+    longint      rise_offset[LINKS_MAX][$];
+    logic [63:0] rise_data[LINKS_MAX][$];
     cbd_poisson_span spans[LINKS_MAX][$];
     longint      timebase_cycle[$];
     longint      timebase_tick[$];
@@ -192,6 +198,32 @@ package cbd_stimulus_pkg;
       return 1'b1;
     endfunction
 
+    // rise <cycle> <link> <offset> <data>: offered <offset> cycles after the first rise of TREADY
+    // at or after <cycle>, with its time field taken relative to local time then
+    function bit parse_rise();
+      logic [63:0] value[4];
+      int          link;
+      int          last;
+
+      if (!token_number(1, value[0]) || !token_number(2, value[1]) ||
+          !token_number(3, value[2]) || !token_hex(4, value[3]) || value[1] >= 64'(num_links) ||
+          value[2] == 0) begin
+        return 1'b0;
+      end
+      link = int'(value[1]);
+      last = rise_after[link].size() - 1;
+      if (last >= 0 && (longint'(value[0]) < rise_after[link][last] ||
+                        (longint'(value[0]) == rise_after[link][last] &&
+                         longint'(value[2]) <= rise_offset[link][last]))) begin
+        return 1'b0;
+      end
+      rise_after[link].push_back(longint'(value[0]));
+      rise_offset[link].push_back(longint'(value[2]));
+      rise_data[link].push_back(value[3]);
+      words_total++;
+      return 1'b1;
+    endfunction
+
     function bit parse_option(cbd_poisson_span span, string text);
       int    equals = -1;
       string key;
@@ -274,7 +306,7 @@ package cbd_stimulus_pkg;
       bit          ok;
 
       access = '{cycle: 0, write: 1'b0, addr: '0, data: '0, strb: 4'hF, check: 1'b0,
-                 resp: RESP_OKAY};
+                 resp: RESP_OKAY, near: 1'b0, lead: 0, line: -1};
       if (!token_number(1, value)) return 1'b0;
       access.cycle = longint'(value);
       if (!token_number(3, value) || value >= (64'd1 << addr_w)) return 1'b0;
@@ -303,13 +335,44 @@ package cbd_stimulus_pkg;
         ok = 1'b0;
       end
 
-      // Accesses run in file order, so their cycles must not go back
+      return push_access(ok, access);
+    endfunction
+
+    // Accesses run in file order, so their cycles must not go back
+    function bit push_access(bit ok, reg_access_t access);
       if (ok && reg_accesses.size() != 0 &&
           access.cycle < reg_accesses[reg_accesses.size()-1].cycle) begin
         ok = 1'b0;
       end
       if (ok) reg_accesses.push_back(access);
       return ok;
+    endfunction
+
+    // arm_near <cycle> <lead>: read WMARK_LO, write APPLY_TIME_LO <lead> ticks past it and
+    // COMMAND.ARM at once, then read WMARK_LO again. The testbench puts the four accesses as it
+    // made them in place of this line in the sent stimulus.
+    function bit parse_arm_near();
+      logic [63:0] value[2];
+      reg_access_t access;
+
+      if (!token_number(1, value[0]) || !token_number(2, value[1])) return 1'b0;
+      access = '{cycle: longint'(value[0]), write: 1'b1, addr: '0, data: '0, strb: 4'hF,
+                 check: 1'b0, resp: RESP_OKAY, near: 1'b1, lead: longint'(value[1]),
+                 line: int'(kept_lines.size())};
+      kept_lines.push_back({"# ", line});
+      return push_access(1'b1, access);
+    endfunction
+
+    // Local time as the scenario expects it
+    function longint local_time(longint at);
+      longint since = 0;
+      longint base = 0;
+      foreach (timebase_cycle[index]) begin
+        if (timebase_cycle[index] > at) break;
+        since = timebase_cycle[index];
+        base = timebase_tick[index];
+      end
+      return base + at - since;
     endfunction
 
     // #@ busy_exact asks for the busy tick spans to be compared to the tick, which only the
@@ -345,6 +408,8 @@ package cbd_stimulus_pkg;
       // Words make up nearly all of a file, so they go first
       if (token_count == 4 && token_is(0, "word")) return parse_word();
       if (token_count >= 4 && token_is(0, "poisson")) return parse_poisson();
+      if (token_count == 5 && token_is(0, "rise")) return parse_rise();
+      if (token_count == 3 && token_is(0, "arm_near")) return parse_arm_near();
       if (token_count == 3 && token_is(0, "timebase")) begin
         if (!token_number(1, value[0]) || !token_number(2, value[1])) return 1'b0;
         timebase_cycle.push_back(longint'(value[0]));

@@ -21,8 +21,10 @@ module tb
   localparam longint HOLD_CYCLES = 2000;
   localparam int     FIFO_DEPTH = 64;
 
-  // Registers the testbench follows for coverage
+  // Registers the testbench uses itself
   localparam logic [15:0] ADDR_COMMAND = 16'h014;
+  localparam logic [15:0] ADDR_WMARK_LO = 16'h050;
+  localparam logic [15:0] ADDR_APPLY_TIME_LO = 16'h234;
   localparam logic [15:0] ADDR_WINDOW = 16'h208;
   localparam logic [15:0] ADDR_POLICY = 16'h210;
   localparam logic [15:0] ADDR_LM_LAYOUT = 16'h100;
@@ -228,6 +230,9 @@ module tb
       wait (stimulus_ready);
       u_detector.directed_cycle = stimulus.word_cycle[link];
       u_detector.directed_data = stimulus.word_data[link];
+      u_detector.rise_after = stimulus.rise_after[link];
+      u_detector.rise_offset = stimulus.rise_offset[link];
+      u_detector.rise_data = stimulus.rise_data[link];
       u_detector.spans = stimulus.spans[link];
       u_detector.timebase_cycle = stimulus.timebase_cycle;
       u_detector.timebase_tick = stimulus.timebase_tick;
@@ -586,6 +591,62 @@ module tb
     if (axil_wvalid && axil_wready) axil_data_cycle = cycle;
   end
 
+  // One access on the register master, issued in the next cycle
+  task automatic perform(input bit write, input logic [15:0] addr, input logic [31:0] data,
+                         input logic [3:0] strb, output reg_result_t result, output bit aborted);
+    result = '{cycle: cycle + 1, write: write, addr: addr, data: '0, resp: RESP_OKAY,
+               address_cycle: -1, data_cycle: -1, response_cycle: -1};
+    if (write) begin
+      result.data = data;
+      u_axil.write(addr, data, strb, result.resp, aborted);
+      result.data_cycle = axil_data_cycle;
+    end else begin
+      u_axil.read(addr, result.data, result.resp, aborted);
+      result.data_cycle = cycle;
+    end
+    result.address_cycle = axil_address_cycle;
+    result.response_cycle = cycle;
+  endtask
+
+  // An arm a few ticks past the W just read, each access issued as soon as the one before
+  // returns. W is read in time units and APPLY_TIME written in ticks, so the WMARK_LO value is
+  // placed next to local time to recover the tick bits above it. APPLY_TIME_HI is the scenario's.
+  task automatic arm_near(reg_access_t access);
+    reg_result_t result;
+    bit          aborted;
+    string       text;
+    longint      here;
+    longint      watermark;
+    longint      apply;
+
+    text = "";
+    for (int step = 0; step < 4; step++) begin
+      case (step)
+        0, 3: perform(1'b0, ADDR_WMARK_LO, '0, 4'hF, result, aborted);
+        1: begin
+          here = stimulus.local_time(cycle + 1) * 128;
+          watermark = here + longint'($signed(result.data - here[31:0]));
+          apply = (watermark >>> 7) + access.lead;
+          perform(1'b1, ADDR_APPLY_TIME_LO, apply[31:0], 4'hF, result, aborted);
+        end
+        default: perform(1'b1, ADDR_COMMAND, 32'd1, 4'hF, result, aborted);
+      endcase
+      if (aborted) begin
+        $display("NOTE %0d tb: arm near W issued at %0d cut by reset", cycle, result.cycle);
+        break;
+      end
+      reg_results.push_back(result);
+      follow_settings(result);
+      if (step != 0) text = {text, "\n"};
+      if (result.write) begin
+        text = {text, $sformatf("reg %0d W %0d %0d", result.cycle, result.addr, result.data)};
+      end else begin
+        text = {text, $sformatf("reg %0d R %0d", result.cycle, result.addr)};
+      end
+    end
+    stimulus.kept_lines[access.line] = text;
+  endtask
+
   // Register accesses from the stimulus. We take the master a few cycles early so that a host
   // access cannot delay the stimulus. An access due in reset waits for its end, and one cut by
   // reset is not reported, because it got no response.
@@ -602,18 +663,12 @@ module tb
       u_axil.claim(1'b1);
       while (cycle + 1 < access.cycle || in_reset(cycle + 1)) @(posedge clk);
 
-      result = '{cycle: cycle + 1, write: access.write, addr: access.addr, data: '0,
-                 resp: RESP_OKAY, address_cycle: -1, data_cycle: -1, response_cycle: -1};
-      if (access.write) begin
-        result.data = access.data;
-        u_axil.write(access.addr, access.data, access.strb, result.resp, aborted);
-        result.data_cycle = axil_data_cycle;
-      end else begin
-        u_axil.read(access.addr, result.data, result.resp, aborted);
-        result.data_cycle = cycle;
+      if (access.near) begin
+        arm_near(access);
+        u_axil.hand_back();
+        continue;
       end
-      result.address_cycle = axil_address_cycle;
-      result.response_cycle = cycle;
+      perform(access.write, access.addr, access.data, access.strb, result, aborted);
       u_axil.hand_back();
 
       if (aborted) begin
