@@ -924,8 +924,15 @@ class Control:
             if apply_linear <= low:
                 refusal = "APPLY_TIME not later than W"
             elif apply_linear <= high:
-                self.errors.append(f"access {access.index} at {cycle}: APPLY_TIME too close to W")
-                return None
+                # Inside the bracket of W either answer is legal, so the one the block gave
+                # decides, and what follows from it is checked
+                seen = self.observed.get(access.index)
+                if seen is None:
+                    self.errors.append(f"access {access.index} at {cycle}: APPLY_TIME too close "
+                                       "to W")
+                    return None
+                if seen == "SLVERR":
+                    refusal = "APPLY_TIME not later than W as the block saw it"
         if refusal:
             self.irq[IRQ_ARM_REFUSED].add(cycle, cycle + WRITE_EFFECT, 1)
             return "SLVERR"

@@ -274,6 +274,41 @@ class Stop(unittest.TestCase):
         self.assertEqual(frame.counters[(5, cbd_model.ITEM["dead"])], (9, 9))
 
 
+class ArmNearWatermark(unittest.TestCase):
+    def model(self, apply_tick, response):
+        # ARM is access 7, at cycle 8032. The heartbeats give W about 164 ticks behind local time.
+        words = [(cycle, link, heartbeat(cycle)) for cycle in range(1000, 29000, 64)
+                 for link in range(8)]
+        extra = ["reg 8000 W 512 67043828", f"reg 8016 W 564 {apply_tick}", "reg 8032 W 20 1"]
+        responses = {} if response is None else {7: response}
+        return cbd_model.Model(run_stim(words, extra), responses=responses)
+
+    def bracket(self, model):
+        watermark = model.results[0].watermark
+        return watermark.low(8032), watermark.high(8032 + cbd_model.WRITE_EFFECT)
+
+    def test_response_inside_the_bracket_decides(self):
+        low, high = self.bracket(self.model(0, None))
+        apply_tick = high // cbd_model.UNITS_PER_TICK
+        self.assertLess(low, apply_tick * cbd_model.UNITS_PER_TICK)
+        self.assertIn("APPLY_TIME too close to W", " ".join(self.model(apply_tick, None).errors))
+        accepted = self.model(apply_tick, "OKAY")
+        self.assertEqual(accepted.errors, [])
+        self.assertEqual(accepted.control.responses[7], "OKAY")
+        self.assertEqual([arm.status for arm in accepted.results[0].run.arms], ["applied"])
+        refused = self.model(apply_tick, "SLVERR")
+        self.assertEqual(refused.errors, [])
+        self.assertEqual(refused.control.responses[7], "SLVERR")
+        self.assertEqual(refused.results[0].run.arms, [])
+
+    def test_response_outside_the_bracket_is_predicted(self):
+        low, high = self.bracket(self.model(0, None))
+        behind = self.model(low // cbd_model.UNITS_PER_TICK, "OKAY")
+        self.assertEqual(behind.control.responses[7], "SLVERR")
+        ahead = self.model(high // cbd_model.UNITS_PER_TICK + 1, "SLVERR")
+        self.assertEqual(ahead.control.responses[7], "OKAY")
+
+
 class EpochOnly(unittest.TestCase):
     def test_epoch_words_without_a_bound_leave_the_link_silent(self):
         # Link 3 sends only epoch words, so it is silent from the timeout after the start on
