@@ -26,9 +26,9 @@ Running the tests
 Every scenario is registered in ``dv/tests.txt``, so ``dv/run_tests.py -k <pattern>`` runs any group of
 them. ``dv/model/test_model.py`` checks the model itself on small cases worked out by hand (a pair on each
 window edge, a triple under each policy, the chain, a frame straddle, the decay factor against a direct
-float64 formula, the silent tick rule, a lagging link, singles after a stop, the ports around reset and
-the filing of DMA stall cycles) and runs an ideal output through the checker, once intact and once with
-one record changed.
+float64 formula, the silent tick rule, a lagging link, singles after a stop, the ports around reset,
+the filing of DMA stall cycles and an arm inside the bracket of W) and runs an ideal output through the
+checker, once intact and once with one record changed.
 
 .. code-block:: sh
 
@@ -158,6 +158,9 @@ cycle and ``S`` is ``FRAME_START`` of the current run, with ``u=`` adding time u
      - ``FRAME_START`` at local time plus ``ahead`` (2000 by default) and ``ENABLE``
    * - ``arm <cycle> at=<ticks> NAME=value ...``
      - Shadow writes, ``APPLY_TIME`` and ``COMMAND.ARM``
+   * - ``arm_near <cycle> lead=<ticks> NAME=value ...``
+     - Shadow writes and ``APPLY_TIME_HI``, then an arm that the testbench places ``lead`` ticks past
+       the W it reads (see below)
    * - ``time_load <cycle> <ticks>``, ``time_set``, ``sync <cycle> [load]``
      - Time base loads. ``load`` tells the generator that the pulse loads the time base
    * - ``write``, ``read``
@@ -170,7 +173,9 @@ cycle and ``S`` is ``FRAME_START`` of the current run, with ``u=`` adding time u
        wrap, ``quiet`` spans, and a ``seed``
    * - ``single``, ``heartbeat``, ``epoch``, ``word``, ``burst``
      - Directed words. ``single auto <link> t=..`` picks the cycle that gives the word the 100-tick lag of
-       the heartbeat background, so the link stays in order
+       the heartbeat background, so the link stays in order. A single or heartbeat with ``rise=<n>``
+       is offered n cycles after the first rise of its link's TREADY at or after its cycle, and ``L``
+       in its time is the local time of that cycle
    * - ``dense <cycle> <count> lead=.. partners=6:10``
      - A run of qualified arrivals, each with a set number of accepted prompt partners, spaced by
        unqualified fillers so that each arrival comes as many stream items after the previous one as
@@ -191,7 +196,8 @@ found and counted lost. ``irq_meet`` turns on the trial check of a clear meeting
 level), and ``stop_boundary`` requires some run whose stop time was seen at the ports to stop exactly on
 a frame boundary, with both frames compared. A register write may carry the write
 strobe as a seventh field (``reg <cycle> W <addr> <data> <response> <wstrb>``). Only ``regs_strobe``
-uses it. Two kinds of stimulus line exist only for the testbench, and the sent stimulus drops them.
+uses it. Four kinds of stimulus line exist only for the testbench. The sent stimulus drops the first
+three and gives the accesses of the fourth in its place.
 
 .. list-table::
    :header-rows: 1
@@ -207,6 +213,14 @@ uses it. Two kinds of stimulus line exist only for the testbench, and the sent s
        ``inwindow``, ``pileup``, ``dead``, ``dead_from`` (first tick with dead ticks), ``energy``
        (window the ``inwindow`` share falls in), ``begin`` (first single time in units, -1 for none),
        ``epochs`` and ``quiet``. Spans of one link must not overlap
+   * - ``rise <cycle> <link> <offset> <data>``
+     - A word offered ``offset`` cycles after the first rise of the link's TREADY at or after
+       ``cycle``. The time field of a single or heartbeat is added to local time in units in the cycle
+       it is offered
+   * - ``arm_near <cycle> <lead>``
+     - Reads ``WMARK_LO``, writes ``APPLY_TIME_LO`` ``lead`` ticks past the W read and then
+       ``COMMAND.ARM``, each as soon as the access before returns, and reads ``WMARK_LO`` again. The
+       sent stimulus holds the four accesses with the cycles they were issued in and the data written
 
 Top-level testbench
 -------------------
@@ -231,7 +245,17 @@ of the next word that gets in. The detectors are not reset with the block, so a 
 stays on the link.
 
 Directed words from the scenario go into their own queue and are offered from their cycle on, ahead of
-any background word due in the same cycle. They are held until taken like every other word.
+any background word due in the same cycle. They are held until taken like every other word. A word
+timed from a TREADY rise joins that queue once the detector sees the rise, with its time made absolute
+from the local time of its cycle. This is how ``start_first_words`` sends words in exactly the second
+to eleventh cycles of a run, whose start the scenario only knows to within the write bracket.
+
+The register master issues each access at its cycle in the stimulus, or once the access before it has
+returned if that is later. The accesses of ``arm_near`` after its first have no cycle of their own and
+go at once, and only they depend on a value read. The ``APPLY_TIME_LO`` written comes from the
+``WMARK_LO`` read placed next to local time, which recovers the tick bits above the 25 that the low
+word gives, so the W read must lie within 2^24 ticks of local time. With an idle slave the
+``COMMAND.ARM`` write is issued 11 cycles after the read.
 
 Every word taken is logged with the cycle of its handshake, and every refusal as a span from the first
 refused cycle to the last. The checker requires TREADY not decided low at every handshake and not
@@ -556,7 +580,7 @@ The ``dma_stall`` lines must cover exactly the cycles of the bus monitor's ``dma
 run with no stall has none. Without an ``axil_accept`` or ``reset_outstanding`` line the directive that
 needs it fails.
 
-In three places the model takes the block's behaviour as given and checks everything that follows from it.
+In four places the model takes the block's behaviour as given and checks everything that follows from it.
 A word is taken in the cycle the testbench saw its handshake, and since TREADY rises one cycle after the
 start takes effect, the first word taken in a run also bounds when frames 0 and 1 opened. The stop
 time is read from the length of the truncated frame and must lie within the bracket of the stop write, and
@@ -572,6 +596,13 @@ The ingress keeps one single that finds the FIFO full and writes it at the first
 specification allows as its ingress storage. A single written in the cycle that entry frees finds it
 taken and is kept in turn. We see this in ``stop_ahead_drops``, where the singles come 40 cycles apart
 and the first one after the FIFO fills is kept although no entry frees for over 400 cycles.
+
+An arm is refused when ``APPLY_TIME`` is not later than W in the cycle the write is accepted, and the
+model knows W only to its bracket. When ``APPLY_TIME`` lies at or below the low estimate at the write,
+the arm must be refused, and above the high estimate 12 cycles later it must be accepted. Between the
+two either answer is legal, so the model takes the response the testbench saw and checks what follows
+from it. An arm answered OKAY must then apply its set to every single at or after ``APPLY_TIME``, which
+is what ``apply_near_watermark`` tests in 40 trials.
 
 What is checked
 ---------------
@@ -716,6 +747,18 @@ Every scenario runs on the small build unless marked large.
    * - ``irq_clear_meets_set``
      - A clear of ``IRQ_STATUS.SYNC_MISMATCH`` meeting its set by a time sync pulse, in 25 trials one
        cycle apart
+   * - ``stop_ahead_watermark``
+     - Heartbeats 10 ticks past the coming stop time move W past it 500 cycles before the stop. Singles 1
+       to 3 ticks past the stop time must still count ``range`` in the last frame
+   * - ``stop_ahead_frame0``
+     - Links stamp past the close point of frame 0 while local time is still in it, then the run stops in
+       frame 0. Frame 0 must be the last frame, truncated, with the 21 singles stamped in frame 1 counted
+       ``range`` and no frame 1 written
+   * - ``start_first_words``
+     - Heartbeats with dead ticks, a single and an order error on every link in the second to eleventh
+       cycles of a run, timed from the TREADY rise. Three runs, the first after reset and the others
+       after runs that ended in frame 0 and frame 1, without a reset. Dead ticks and both singles
+       (``range``) must count in frame 0
    * - ``stop_on_boundary``
      - 21 runs whose stop writes step one cycle across the end of frame 0, with a heartbeat on link 0
        in every cycle around each stop. One run stops exactly on the boundary, so frame 0 closes at its
@@ -730,6 +773,16 @@ Every scenario runs on the small build unless marked large.
      - ``DELAY`` lowered, so delayed windows that would open before earlier ones are skipped
    * - ``apply_stop_armed``
      - A stop after the apply marker, a stop while armed, and a start with the cancelled set
+   * - ``apply_near_watermark``
+     - 40 arms of a new energy window placed 4 to 24 ticks past the W just read, with a single every
+       third cycle. Some arms are refused and some accepted with W only a few ticks short of
+       ``APPLY_TIME``. Each accepted one must judge every single at or after ``APPLY_TIME`` by the new
+       window
+   * - ``apply_window_shrink``, ``_delayed``
+     - ``WINDOW`` cut from 1024 to 1 unit and ``DELAY`` from 2000 to 1990 units. A short window ends
+       behind fifteen long ones that are still open, so the next single must open its prompt and delayed
+       windows (``window_full`` 0, ``delay_skip`` 0). In ``_delayed`` the single comes after every prompt
+       window has ended and meets only the delayed buffer
    * - ``decay_frames``
      - Three runs at 7.3 and 31.6 half-lives of a 75 s source and 2.5 half-lives of a 110 min source
    * - ``throughput_ref_discard``, ``_all``, ``_highest`` (large)
