@@ -509,7 +509,9 @@ fails the test. The scenario is then fixed, never the check.
 W is estimated twice, low and high, from the accepted words of every link, each link offering its last
 accepted time or, while silent or lagging, local time minus ``LATENESS``. While a revived link may still be
 offering the silent bound, the high estimate takes the larger of that and the link's new words, because a
-healthy link revives with words well above the silent bound. A single is late when its time lies below
+healthy link revives with words well above the silent bound. Both estimates are held before local time
+minus 6 ticks until the stop, as W is, and the low one gives that hold 64 cycles to follow local time, so
+links that stamp ahead of local time move neither estimate past it. A single is late when its time lies below
 the low estimate at its arrival, on time when it lies above the high one, and ambiguous otherwise. A
 single from a link that was awake and not lagging cannot be passed by W during its own trip, because its
 link holds W back. The floor is the low estimate in the cycle the single was taken, since the root checks

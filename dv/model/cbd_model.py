@@ -25,6 +25,7 @@ DELAY_MAX = 32767
 CLOSE_DELAY = DELAY_MAX + WINDOW_MAX + 1
 FAR_AHEAD = 1 << 31
 FAR_CHECK = 3
+HOLD_TICKS = 6
 FIFO_DEPTH = 64
 HOLD_DEPTH = 4
 FRAME_LEN_MAX = (1 << 40) - (1 << 23)
@@ -1305,7 +1306,21 @@ class Watermark:
                                                NEG_INF)))
             offer = np.where(index < 0, NEG_INF, offer)
             smallest = np.minimum(smallest, offer)
-        return smallest
+        return np.minimum(smallest, self._hold(cycles, variant))
+
+    def _hold(self, cycles, variant):
+        """W stays before local time minus HOLD_TICKS until a stop has set the last frame. The low
+        estimate gives the hold PIPE cycles to follow local time, and a tick more for its strict edge."""
+        run = self.run
+        if variant == "high":
+            hold = (cycles + run.offset - HOLD_TICKS) * UNITS_PER_TICK
+            lift = run.stop
+        else:
+            hold = (cycles - PIPE + run.offset - HOLD_TICKS - 1) * UNITS_PER_TICK
+            lift = None if run.stop is None else run.stop + WRITE_EFFECT + PIPE
+        if lift is not None:
+            hold = np.where(cycles >= lift, POS_INF, hold)
+        return hold
 
     def at(self, cycles, variant):
         cycles = np.atleast_1d(np.asarray(cycles, dtype=np.int64))
