@@ -306,7 +306,8 @@ class ArmNearWatermark(unittest.TestCase):
                  for link in range(8)]
         extra = ["reg 8000 W 512 67043828", f"reg 8016 W 564 {apply_tick}", "reg 8032 W 20 1"]
         responses = {} if response is None else {7: response}
-        return cbd_model.Model(run_stim(words, extra), responses=responses)
+        stim = run_stim(words, extra)
+        return cbd_model.Model(stim, responses=responses, tready=nominal_tready(stim))
 
     def bracket(self, model):
         watermark = model.results[0].watermark
