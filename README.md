@@ -43,17 +43,19 @@ and the busy ticks of every stage. Pairs and frame records go to two host rings 
   slots, drops stamped ahead of local time held in a 4-entry store until local time passes them and
   counted within 36 cycles of it, and a stop cut that files late words and held or earlier
   ahead-stamped drops in the last frame.
-- Watermark merge: leaves with late tokens and clamps at half the key window, a tree of 2-way nodes on 37-bit keys at one item
-  per cycle, a root that checks lateness on the full key, tags frames and inserts the apply and close
-  markers behind their own watermarks, and an end of stream at a stop that drains the merge before the
-  last close.
+- Watermark merge: leaves with late tokens and clamps at half the key window, a tree of 2-way nodes on
+  37-bit keys at one item per cycle, a root that checks lateness on the full key, tags frames, inserts the
+  apply and close markers behind their own watermarks and holds W 6 ticks behind local time until the
+  last frame is set, arms taken or refused at the root against the W it holds, and an end of stream at a
+  stop that drains the merge before the last close.
 - Coincidence sorter: qualification, a prompt sliding window and a delayed sliding window fed by a delay
-  line, the discard, all-pairs and highest-energy policies, the module-pair acceptance table, exact
-  outcome flags, and a 64-entry record queue with a partner store that keeps or loses an arrival's pairs
-  whole, frees window entries at close and never stalls the stream for the host.
-- Accountant: time base, frame sequencer with descriptors and rebinding, the two-step close, a frame view
-  cut at the stop time, busy ticks filed by the local time of their own cycle, and lane-fed, stream-fed
-  and global counters in swept two-bank RAMs.
+  line, both judged by the windows still open, the discard, all-pairs and highest-energy policies, the
+  module-pair acceptance table, exact outcomes from an outcome store in arrival order, and a 64-entry
+  record queue with a partner store that keeps or loses an arrival's pairs whole, frees window entries at
+  close and never stalls the stream for the host.
+- Accountant: time base, frame sequencer with descriptors and rebinding, a first frame view in the cycle
+  after the start, the two-step close, a frame view cut at the stop time, busy ticks filed by the local
+  time of their own cycle, and lane-fed, stream-fed and global counters in swept two-bank RAMs.
 - Frame statistics and record builder, and a decay corrector with two generated constant tables and one
   word-serial multiplier.
 - Output DMA with allocation and write pointers, 16-beat bursts that never cross 4 KB or the ring end, up
