@@ -217,12 +217,20 @@ candidate of an entry when the entry's new age is within ``WINDOW``. The close t
 the gap between the item's W and the newest single.
 
 An entry closes as soon as W has passed its window, whatever the state of older entries. One close issues
-per cycle, lowest entry first, and the entry is free for the next window when the close pipeline ends. A
-close resolves the window under the multiples policy, looks up the acceptance table, and sets outcome flags
-on its opener and on its candidates. We keep these flags apart from the window entries, in an outcome
-store of twice ``WINDOW_DEPTH`` places in arrival order, because a single whose window has ended can still be
-a candidate of an older window that is open. The store sends its oldest outcome once that single's window
-has closed. Every older window has closed and written its flags by then, so the outcome is exact.
+per cycle, and the entry is free for the next window when the close pipeline ends. A close resolves the
+window under the multiples policy, looks up the acceptance table, and sets outcome flags on its opener and
+on its candidates. We keep these flags apart from the window entries, in an outcome store of twice
+``WINDOW_DEPTH`` places in arrival order, because a single whose window has ended can still be a candidate
+of an older window that is open. The store sends its oldest outcome once that single's window has closed.
+Every older window has closed and written its flags by then, so the outcome is exact.
+
+A new window takes the lowest free entry, and closes issue lowest entry first, except that the windows of
+the four oldest singles in the store go ahead. Lowest first alone can starve an old window. Take 32 singles
+7 units apart and then one every 224 units with ``WINDOW`` 230, all arriving at one item per cycle. The
+33rd single makes 31 windows due at once, and from then on every arrival makes one more due, in a low entry
+that the last closes freed. Those keep passing the old due windows in high entries, whose outcomes hold up
+the store until it fills and stops the stream. The four places cover the three cycles from an issue to the
+release of its outcome, so the store head moves on every cycle while such a backlog drains.
 
 With one ``WINDOW``, windows end in the order they open, so the store holds little more than the open
 windows. After an apply that shortens ``WINDOW``, short windows can end behind a long one, and their

@@ -83,6 +83,7 @@ module cbd_sorter_window
   localparam int OUTCOMES = 2 * DEPTH;
   localparam int OUTCOME_INDEX_W = $clog2(OUTCOMES);
   localparam int OUTCOME_PTR_W = OUTCOME_INDEX_W + 1;
+  localparam logic [OUTCOME_INDEX_W-1:0] NEAR_PLACES = 4;
   localparam int MODULE_W = (NUM_LINKS > 1) ? $clog2(NUM_LINKS) : 1;
   localparam logic [STAT_COUNT_W-1:0] PAIR_COUNT_MAX = '1;
   localparam logic [1:0] SEEN_NONE = 2'd0;
@@ -144,6 +145,9 @@ module cbd_sorter_window
   // Close pipeline
   logic [DEPTH-1:0]                         close_waiting;
   logic [DEPTH-1:0]                         closable;
+  logic [DEPTH-1:0]                         near_closable;
+  index_t                                   lowest_index;
+  index_t                                   near_index;
   index_t                                   issue_index;
   logic                                     issue;
   logic                                     k1_valid_r;
@@ -411,18 +415,33 @@ module cbd_sorter_window
     end
   end
 
-  // Closes issue lowest slot first. Only a close that can form a record waits for room in the
-  // record queue.
+  // Closes issue lowest slot first, but the windows of the four oldest undecided singles go
+  // ahead. Lowest first alone can pass over an old due window for as long as every arrival makes a
+  // new one due, and its outcome then holds up the store. Four places cover the close pipeline.
+  // Only a close that can form a record waits for room in the record queue.
   assign close_waiting = live_r & due_r & ~issued_r;
   assign closable      = close_waiting & ~i_keep & (i_hold ? all_pairs_policy : '1);
 
   always_comb begin
-    issue_index = '0;
+    for (int entry = 0; entry < DEPTH; entry++) begin
+      outcome_index_t distance;
+      distance             = own_r[entry] - outcome_head;
+      near_closable[entry] = PROMPT && closable[entry] && (distance < NEAR_PLACES);
+    end
+  end
+
+  always_comb begin
+    lowest_index = '0;
+    near_index   = '0;
     for (int entry = DEPTH - 1; entry >= 0; entry--) begin
       if (closable[entry]) begin
-        issue_index = index_t'(entry);
+        lowest_index = index_t'(entry);
+      end
+      if (near_closable[entry]) begin
+        near_index = index_t'(entry);
       end
     end
+    issue_index = (|near_closable) ? near_index : lowest_index;
   end
 
   assign issue = |closable;

@@ -121,6 +121,7 @@ module tb_cbd_sorter;
     longint unsigned w;
     int              next_id;
     longint unsigned state;
+    bit              shrinks;
 
     function new(string case_name, settings_s set, longint unsigned origin, longint unsigned seed);
       name    = case_name;
@@ -128,6 +129,7 @@ module tb_cbd_sorter;
       w       = origin;
       next_id = 0;
       state   = seed;
+      shrinks = 1'b0;
     endfunction
 
     function int unsigned draw(int unsigned bound);
@@ -188,6 +190,7 @@ module tb_cbd_sorter;
       wmark(apply_time);
       marker(ITEM_APPLY);
       items[$].apply_index = applies.size();
+      if (set.window < ((applies.size() != 0) ? applies[$].window : first.window)) shrinks = 1'b1;
       applies.push_back(set);
     endfunction
 
@@ -547,6 +550,8 @@ module tb_cbd_sorter;
   int        first_take;
   int        last_take;
   int        stall_cycles;
+  int        store_peak;
+  int        store_level;
   int        take_cycles[$];
 
   function automatic acq_set_t to_acq(settings_s set);
@@ -598,6 +603,9 @@ module tb_cbd_sorter;
         drive_index++;
       end
       if (stall) stall_cycles++;
+      store_level = int'((u_dut.u_prompt.outcome_alloc_ptr_r - u_dut.u_prompt.outcome_free_ptr_r) %
+                         (2 * OUTCOME_DEPTH));
+      if (store_level > store_peak) store_peak = store_level;
       if (!waiting) begin
         in_valid <= 1'b0;
         if (drive_index < stim.items.size() && int'($urandom_range(99)) >= gap_percent) begin
@@ -799,10 +807,16 @@ module tb_cbd_sorter;
       end
     end
 
+    // Windows of one WINDOW end in the order they open, so they must never fill the outcome store
+    if (!stim.shrinks && store_peak >= OUTCOME_DEPTH) begin
+      $display("FAIL sorter %s: outcome store full without a WINDOW decrease", stim.name);
+      case_errors++;
+    end
+
     errors += case_errors;
-    $display("case %-20s items %5d pairs %6d sent %5d lost %6d markers %3d stall %5d%s", stim.name,
-             stim.items.size(), model.running.pairs, emitted, lost, model.markers.size(),
-             stall_cycles, (case_errors != 0) ? " FAILED" : "");
+    $display("case %-20s items %5d pairs %6d sent %5d lost %6d markers %3d stall %5d store %2d%s",
+             stim.name, stim.items.size(), model.running.pairs, emitted, lost,
+             model.markers.size(), stall_cycles, store_peak, (case_errors != 0) ? " FAILED" : "");
   endfunction
 
   // Hazards the cases must reach, counted in cycles over the whole run
@@ -870,6 +884,7 @@ module tb_cbd_sorter;
     first_take   = -1;
     last_take    = -1;
     stall_cycles = 0;
+    store_peak   = 0;
     take_cycles  = {};
     driving      = 1'b1;
   endtask
@@ -1116,6 +1131,40 @@ module tb_cbd_sorter;
       stim.single(t + 1 + longint'(index * 5), index % NUM_LINKS);
     end
     stim.single(t + 1030, 5);
+    stim.finish();
+    run_case(0);
+  endtask
+
+  // Each arrival makes one window due while older due windows wait. The oldest must still close
+  // in time, or its outcome holds up the store with one WINDOW.
+  task automatic case_due_backlog();
+    longint unsigned t;
+    stim = new("due_backlog", plain_settings(WINDOW_4NS, DELAY_250NS, POLICY_DISCARD), ORIGIN, 73);
+    t = ORIGIN;
+    for (int index = 0; index < WINDOW_DEPTH; index++) begin
+      stim.single(t, index % NUM_LINKS);
+      t += 7;
+    end
+    for (int index = 0; index < 400; index++) begin
+      t += 224;
+      stim.single(t, index % NUM_LINKS);
+    end
+    stim.finish();
+    run_case(0);
+  endtask
+
+  // Poisson arrivals about as dense as the buffer allows, at one item per cycle
+  task automatic case_poisson_backlog();
+    longint unsigned t;
+    real gap;
+    stim = new("poisson_backlog", plain_settings(WINDOW_4NS, DELAY_250NS, POLICY_HIGHEST), ORIGIN,
+               75);
+    t = ORIGIN;
+    for (int index = 0; index < 730; index++) begin
+      gap = -9.0 * $ln((real'(stim.draw(1 << 20)) + 1.0) / real'(1 << 20));
+      t += longint'(gap);
+      stim.single(t, int'(stim.draw(NUM_LINKS)));
+    end
     stim.finish();
     run_case(0);
   endtask
@@ -1445,6 +1494,8 @@ module tb_cbd_sorter;
     case_delay_decrease();
     case_shorter_window();
     case_outcome_store();
+    case_due_backlog();
+    case_poisson_backlog();
     case_all_pairs_16ns();
     case_rejects();
     case_spill();
