@@ -239,6 +239,13 @@ outcomes wait in the store until the long one closes. For example, with ``WINDOW
 then gets ``window_full`` although only one window is open. The interface specification states this
 rule.
 
+A single that finds every entry taken or the store full first waits one cycle, in which its own time makes
+every window that ends before it due. It then waits for as long as a close or a store release is pending,
+and gets ``window_full`` only when nothing is left to close. A full store then means that its oldest
+single's window is still open, as the rule requires. In the example above, a single at 1,024 units is a
+candidate of the long window and gets ``window_full``. A single at 1,025 units waits five cycles for the
+long window to close and its outcome to leave, and then opens its window.
+
 Every qualified single also enters the delay line with its own ``WINDOW`` and ``DELAY``. When the live
 stream reaches its time plus ``DELAY`` it moves into the delayed window, which works like the prompt window
 on the live singles. A delayed window that cannot open (delay line full, delayed buffer full, or a

@@ -369,6 +369,10 @@ arriving when the windows opened since the oldest window still open, that one in
 ``WINDOW_DEPTH`` also gets outcome ``window_full``. Windows of one ``WINDOW`` end in the order they open,
 so this can happen only after ``WINDOW`` decreases, when short windows end behind a long one.
 
+Both limits count the windows that are open at the single's own time. A window that ends before that time
+is not counted, even while the sorter is still closing it. The sorter then holds the single and the items
+behind it until the close is done (sorter stall ticks).
+
 A window with k candidates is resolved by the multiples policy.
 
 .. list-table::

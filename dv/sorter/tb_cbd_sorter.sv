@@ -552,6 +552,7 @@ module tb_cbd_sorter;
   int        stall_cycles;
   int        store_peak;
   int        store_level;
+  int        prompt_waits;
   int        take_cycles[$];
 
   function automatic acq_set_t to_acq(settings_s set);
@@ -606,6 +607,7 @@ module tb_cbd_sorter;
       store_level = int'((u_dut.u_prompt.outcome_alloc_ptr_r - u_dut.u_prompt.outcome_free_ptr_r) %
                          (2 * OUTCOME_DEPTH));
       if (store_level > store_peak) store_peak = store_level;
+      if (u_dut.w_valid_r && u_dut.joins && u_dut.prompt_wait) prompt_waits++;
       if (!waiting) begin
         in_valid <= 1'b0;
         if (drive_index < stim.items.size() && int'($urandom_range(99)) >= gap_percent) begin
@@ -885,6 +887,7 @@ module tb_cbd_sorter;
     last_take    = -1;
     stall_cycles = 0;
     store_peak   = 0;
+    prompt_waits = 0;
     take_cycles  = {};
     driving      = 1'b1;
   endtask
@@ -1133,6 +1136,25 @@ module tb_cbd_sorter;
     stim.single(t + 1030, 5);
     stim.finish();
     run_case(0);
+  endtask
+
+  // The store is full when the long window reaches its edge. A single on the edge is its
+  // candidate and finds the store full, and one a unit later must wait for the long window to
+  // close and the store to drain instead.
+  task automatic case_store_edge();
+    longint unsigned t;
+    stim = new("store_edge", plain_settings(1024, DELAY_250NS, POLICY_HIGHEST), ORIGIN, 77);
+    t = ORIGIN;
+    stim.single(t, 3);
+    stim.apply(t + 1, plain_settings(1, DELAY_250NS, POLICY_HIGHEST));
+    for (int index = 0; index < OUTCOME_DEPTH - 1; index++) begin
+      stim.single(t + 1 + longint'(index * 5), index % NUM_LINKS);
+    end
+    stim.single(t + 1024, 4);
+    stim.single(t + 1025, 5);
+    stim.finish();
+    run_case(0);
+    $display("store_edge: %0d cycles of waits at a full prompt buffer", prompt_waits);
   endtask
 
   // Each arrival makes one window due while older due windows wait. The oldest must still close
@@ -1494,6 +1516,7 @@ module tb_cbd_sorter;
     case_delay_decrease();
     case_shorter_window();
     case_outcome_store();
+    case_store_edge();
     case_due_backlog();
     case_poisson_backlog();
     case_all_pairs_16ns();
