@@ -257,11 +257,14 @@ One W step can pass several delayed windows, and W then closes the first ones be
 due. A later window that starts before such a window ends must still find it open. Each delayed entry
 therefore has a flag that says it still counts as open. The flag is set when the window moves in and
 cleared by a registered compare, in every entry and every cycle, of its end with the start of the window
-at the head of the delay line. The close does not touch it. A move takes the lowest entry that has closed
-and no longer counts as open. When every flag is set or no entry is free, the move waits one cycle for the
-compares against its own start. It is then skipped if every flag is still set, and otherwise waits for an
-ended entry to close, which it does because its end lies before the start. Ends can come out of order
-after an apply that shortens ``WINDOW``, and this test still counts only the windows that are open.
+at the head of the delay line. The close does not touch it. A move takes the lowest free entry, one that
+has closed and no longer counts as open. When no entry is free, or every flag is set, the move waits one
+cycle. In that cycle the compares run against its own start, and every entry that ends before the start
+turns due. The move is then skipped if every flag is still set. Otherwise an entry with a clear flag has
+ended before the start, so it is due and its close is waiting or in the pipeline. The move waits until a
+close frees an entry. This also covers the case in which the entries that have closed all still count as
+open and the one that has ended is still closing. Ends can come out of order after an apply that shortens
+``WINDOW``, and this test still counts only the windows that are open.
 
 For example, take 16 delayed windows that start at T + ``DELAY`` and end 8 ticks later in a 16-entry
 buffer. A window starting 2 ticks later is skipped and one starting 9 ticks later opens, even when a single

@@ -822,18 +822,21 @@ module tb_cbd_sorter;
   endfunction
 
   // Hazards the cases must reach, counted in cycles over the whole run
-  localparam int HAZARDS = 16;
+  localparam int HAZARDS = 17;
   string hazard_names[HAZARDS] = '{
       "delayed window moved in", "delayed window buffer full", "delay line full",
       "delayed window out of order", "prompt window full", "wait for a prompt close",
       "wait for a delayed close", "second due delayed window", "pair count spilled",
       "share held for the port", "close held for record room", "stream era stepped",
       "apply marker left", "close held for a queued record", "earlier single moved to store",
-      "outcome store full"};
+      "outcome store full", "move behind a closed open entry"};
   int hazard_cycles[HAZARDS];
   logic [HAZARDS-1:0] hazard_now;
 
   assign hazard_now = {
+      u_dut.w_valid_r && u_dut.head_due[0] && u_dut.full_checked_r && !u_dut.d_full &&
+          u_dut.d_live_full && (|(~u_dut.u_delayed.live_r & u_dut.u_delayed.counted_r)) &&
+          (|(u_dut.u_delayed.live_r & ~u_dut.u_delayed.counted_r)),
       u_dut.final_join && u_dut.u_prompt.outcomes_full,
       |u_dut.u_records.moving,
       (|(u_dut.u_prompt.close_waiting & u_dut.prompt_keep)) ||
