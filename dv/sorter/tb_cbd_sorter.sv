@@ -6,6 +6,7 @@ module tb_cbd_sorter;
   localparam int NUM_LINKS = 32;
   localparam int WINDOW_DEPTH = 32;
   localparam int OUTCOME_DEPTH = 2 * WINDOW_DEPTH;
+  localparam int OUTCOME_PTR_W = $clog2(OUTCOME_DEPTH) + 1;
   localparam int DELAY_DEPTH = 128;
   localparam int WATCHDOG_CYCLES = 3_000_000;
   localparam int CASE_CYCLES_MAX = 400_000;
@@ -604,8 +605,8 @@ module tb_cbd_sorter;
         drive_index++;
       end
       if (stall) stall_cycles++;
-      store_level = int'((u_dut.u_prompt.outcome_alloc_ptr_r - u_dut.u_prompt.outcome_free_ptr_r) %
-                         (2 * OUTCOME_DEPTH));
+      store_level = int'(OUTCOME_PTR_W'(u_dut.u_prompt.outcome_alloc_ptr_r -
+                                        u_dut.u_prompt.outcome_free_ptr_r));
       if (store_level > store_peak) store_peak = store_level;
       if (u_dut.w_valid_r && u_dut.joins && u_dut.prompt_wait) prompt_waits++;
       if (!waiting) begin
