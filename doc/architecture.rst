@@ -221,12 +221,20 @@ candidate of an entry when the entry's new age is within ``WINDOW``. The close t
 the gap between the item's W and the newest single.
 
 An entry closes as soon as W has passed its window, whatever the state of older entries. One close issues
-per cycle, lowest entry first, and the entry is free for the next window when the close pipeline ends. A
-close resolves the window under the multiples policy, looks up the acceptance table, and sets outcome flags
-on its opener and on its candidates. We keep these flags apart from the window entries, in an outcome
-store of twice ``WINDOW_DEPTH`` places in arrival order, because a single whose window has ended can still be
-a candidate of an older window that is open. The store sends its oldest outcome once that single's window
-has closed. Every older window has closed and written its flags by then, so the outcome is exact.
+per cycle, and the entry is free for the next window when the close pipeline ends. A close resolves the
+window under the multiples policy, looks up the acceptance table, and sets outcome flags on its opener and
+on its candidates. We keep these flags apart from the window entries, in an outcome store of twice
+``WINDOW_DEPTH`` places in arrival order, because a single whose window has ended can still be a candidate
+of an older window that is open. The store sends its oldest outcome once that single's window has closed.
+Every older window has closed and written its flags by then, so the outcome is exact.
+
+A new window takes the lowest free entry, and closes issue lowest entry first, except that the windows of
+the four oldest singles in the store go ahead. Lowest first alone can starve an old window. Take 32 singles
+7 units apart and then one every 224 units with ``WINDOW`` 230, all arriving at one item per cycle. The
+33rd single makes 31 windows due at once, and from then on every arrival makes one more due, in a low entry
+that the last closes freed. Those keep passing the old due windows in high entries, whose outcomes hold up
+the store until it fills and stops the stream. The four places cover the three cycles from an issue to the
+release of its outcome, so the store head moves on every cycle while such a backlog drains.
 
 With one ``WINDOW``, windows end in the order they open, so the store holds little more than the open
 windows. After an apply that shortens ``WINDOW``, short windows can end behind a long one, and their
@@ -234,6 +242,13 @@ outcomes wait in the store until the long one closes. For example, with ``WINDOW
 1024 units followed by 63 singles 5 units apart under ``WINDOW`` 1 fills the 64 places. The next single
 then gets ``window_full`` although only one window is open. The interface specification states this
 rule.
+
+A single that finds every entry taken or the store full first waits one cycle, in which its own time makes
+every window that ends before it due. It then waits for as long as a close or a store release is pending,
+and gets ``window_full`` only when nothing is left to close. A full store then means that its oldest
+single's window is still open, as the rule requires. In the example above, a single at 1,024 units is a
+candidate of the long window and gets ``window_full``. A single at 1,025 units waits five cycles for the
+long window to close and its outcome to leave, and then opens its window.
 
 Every qualified single also enters the delay line with its own ``WINDOW`` and ``DELAY``. When the live
 stream reaches its time plus ``DELAY`` it moves into the delayed window, which works like the prompt window
@@ -246,11 +261,14 @@ One W step can pass several delayed windows, and W then closes the first ones be
 due. A later window that starts before such a window ends must still find it open. Each delayed entry
 therefore has a flag that says it still counts as open. The flag is set when the window moves in and
 cleared by a registered compare, in every entry and every cycle, of its end with the start of the window
-at the head of the delay line. The close does not touch it. A move takes the lowest entry that has closed
-and no longer counts as open. When every flag is set or no entry is free, the move waits one cycle for the
-compares against its own start. It is then skipped if every flag is still set, and otherwise waits for an
-ended entry to close, which it does because its end lies before the start. Ends can come out of order
-after an apply that shortens ``WINDOW``, and this test still counts only the windows that are open.
+at the head of the delay line. The close does not touch it. A move takes the lowest free entry, one that
+has closed and no longer counts as open. When no entry is free, or every flag is set, the move waits one
+cycle. In that cycle the compares run against its own start, and every entry that ends before the start
+turns due. The move is then skipped if every flag is still set. Otherwise an entry with a clear flag has
+ended before the start, so it is due and its close is waiting or in the pipeline. The move waits until a
+close frees an entry. This also covers the case in which the entries that have closed all still count as
+open and the one that has ended is still closing. Ends can come out of order after an apply that shortens
+``WINDOW``, and this test still counts only the windows that are open.
 
 For example, take 16 delayed windows that start at T + ``DELAY`` and end 8 ticks later in a 16-entry
 buffer. A window starting 2 ticks later is skipped and one starting 9 ticks later opens, even when a single
