@@ -1401,16 +1401,25 @@ class Sorter:
 
     def _prompt(self, depth):
         open_ends = []
+        opened_ends = []
+        oldest_open = 0
         for index, opener in enumerate(self.qualified):
             while open_ends and open_ends[0] < opener.time:
                 heapq.heappop(open_ends)
-            if len(open_ends) >= depth:
+
+            # Undecided openers: every window from the oldest one still open
+            while oldest_open < len(opened_ends) and opened_ends[oldest_open] < opener.time:
+                oldest_open += 1
+            undecided = len(opened_ends) - oldest_open
+
+            if len(open_ends) >= depth or undecided >= 2 * depth:
                 # Table order puts window_full ahead of paired for a single that opens nothing.
                 self.flags[id(opener)].add("window_full")
                 continue
             window = self.sets.at(opener.time).window
             end = opener.time + window
             heapq.heappush(open_ends, end)
+            opened_ends.append(end)
             last = bisect.bisect_right(self.times, end, lo=index + 1)
             self._resolve(opener, self.qualified[index + 1:last], opener.time, end, REC_PROMPT, 0)
 

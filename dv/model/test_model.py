@@ -65,6 +65,29 @@ class WindowEdge(unittest.TestCase):
         self.assertEqual(delayed, [(5, 230)])
 
 
+class OutcomeStore(unittest.TestCase):
+    # One window of 1024 units, then WINDOW 1 from tick 8001, on the 16-entry small build
+    def test_short_windows_behind_a_long_one(self):
+        apply_units = 8001 * cbd_model.UNITS_PER_TICK
+        timeline = cbd_model.SetTimeline([settings(window=1024),
+                                          settings(window=1, apply_time=8001)])
+        long = single(apply_units - 10, 0)
+        short = [single(apply_units + 5 * number, 1 + number % 7, sequence=number)
+                 for number in range(35)]
+        edge = single(apply_units + 1014, 2, sequence=40)
+        late = [single(apply_units + 1015, 3, sequence=41), single(apply_units + 1016, 4,
+                                                                    sequence=42)]
+        stream = sorted([long, *short, edge, *late], key=lambda each: each.key)
+        cbd_model.Sorter(stream, timeline, 16, 64)
+
+        # 31 short windows and the long one make 32 undecided openers
+        self.assertEqual(long.outcome, "multiple")
+        self.assertEqual({each.outcome for each in short[:31]}, {"multiple"})
+        self.assertEqual({each.outcome for each in short[31:]}, {"window_full"})
+        self.assertEqual(edge.outcome, "window_full")
+        self.assertEqual([each.outcome for each in late], ["paired", "paired"])
+
+
 class Triple(unittest.TestCase):
     # a opens the window, b and c are both candidates with the same energy
     def triple(self, policy, accept=(0xFF,) * 8):
