@@ -789,6 +789,17 @@ Every scenario runs on the small build unless marked large.
        ``APPLY_TIME`` on a boundary, an arm that rebinds the next frame
    * - ``apply_delay_decrease``
      - ``DELAY`` lowered, so delayed windows that would open before earlier ones are skipped
+   * - ``window_full_store``
+     - ``WINDOW`` lowered from 1024 units to 1 while one window of 1024 units is still open. Forty
+       singles 5 units apart follow it, and their short windows end at once but stay undecided behind
+       the long one. The 32nd of them and every later single up to the last unit of the long window get
+       ``window_full`` with only one window open. Pairs from the first unit after the long window open
+       windows again
+   * - ``window_full_backlog``
+     - One ``WINDOW`` of 230 units, a full prompt window buffer, and then a train of 624 singles 224
+       units apart sent at up to one word per cycle on every link, so that the sorter refuses the merge
+       in several hundred cycles. Windows of one ``WINDOW`` end in the order they open, and the test
+       requires that no single gets ``window_full``
    * - ``apply_stop_armed``
      - A stop after the apply marker, a stop while armed, and a start with the cancelled set
    * - ``decay_frames``
