@@ -1407,7 +1407,7 @@ class Sorter:
             while open_ends and open_ends[0] < opener.time:
                 heapq.heappop(open_ends)
 
-            # Undecided openers: every window from the oldest one still open
+            # Undecided openers, from the oldest open window on
             while oldest_open < len(opened_ends) and opened_ends[oldest_open] < opener.time:
                 oldest_open += 1
             undecided = len(opened_ends) - oldest_open
