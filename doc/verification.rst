@@ -796,10 +796,12 @@ Every scenario runs on the small build unless marked large.
        ``window_full`` with only one window open. Pairs from the first unit after the long window open
        windows again
    * - ``window_full_backlog``
-     - One ``WINDOW`` of 230 units, a full prompt window buffer, and then a train of 624 singles 224
-       units apart sent at up to one word per cycle on every link, so that the sorter refuses the merge
-       in several hundred cycles. Windows of one ``WINDOW`` end in the order they open, and the test
-       requires that no single gets ``window_full``
+     - Two runs with one ``WINDOW`` of 230 units. Each fills the prompt window buffer and then sends a
+       train of 624 singles 224 units apart, first at one word per cycle on every link. In the first
+       run every single of the train forms a prompt and a delayed record, so the sorter refuses the
+       merge in hundreds of cycles. In the second, ``DELAY`` puts two singles in every delayed window,
+       so the sorter takes a single in almost every cycle. Windows of one ``WINDOW`` end in the order
+       they open, and no single may get ``window_full``
    * - ``apply_stop_armed``
      - A stop after the apply marker, a stop while armed, and a start with the cancelled set
    * - ``decay_frames``
