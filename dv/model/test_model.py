@@ -75,9 +75,9 @@ class OutcomeStore(unittest.TestCase):
         short = [single(apply_units + 5 * number, 1 + number % 7, sequence=number)
                  for number in range(35)]
         edge = single(apply_units + 1014, 2, sequence=40)
-        late = [single(apply_units + 1015, 3, sequence=41), single(apply_units + 1016, 4,
-                                                                    sequence=42)]
-        stream = sorted([long, *short, edge, *late], key=lambda each: each.key)
+        after = [single(apply_units + 1015, 3, sequence=41),
+                 single(apply_units + 1016, 4, sequence=42)]
+        stream = sorted([long, *short, edge, *after], key=lambda each: each.key)
         cbd_model.Sorter(stream, timeline, 16, 64)
 
         # 31 short windows and the long one make 32 undecided openers
@@ -85,7 +85,7 @@ class OutcomeStore(unittest.TestCase):
         self.assertEqual({each.outcome for each in short[:31]}, {"multiple"})
         self.assertEqual({each.outcome for each in short[31:]}, {"window_full"})
         self.assertEqual(edge.outcome, "window_full")
-        self.assertEqual([each.outcome for each in late], ["paired", "paired"])
+        self.assertEqual([each.outcome for each in after], ["paired", "paired"])
 
 
 class Triple(unittest.TestCase):
