@@ -835,6 +835,19 @@ Every scenario runs on the small build unless marked large.
        ``APPLY_TIME`` on a boundary, an arm that rebinds the next frame
    * - ``apply_delay_decrease``
      - ``DELAY`` lowered, so delayed windows that would open before earlier ones are skipped
+   * - ``window_full_store``
+     - ``WINDOW`` lowered from 1024 units to 1 while one window of 1024 units is still open. Forty
+       singles 5 units apart follow it, and their short windows end at once but stay undecided behind
+       the long one. The 32nd of them and every later single up to the last unit of the long window get
+       ``window_full`` with only one window open. Pairs from the first unit after the long window open
+       windows again
+   * - ``window_full_backlog``
+     - Two runs with one ``WINDOW`` of 230 units. Each fills the prompt window buffer and then sends a
+       train of 624 singles 224 units apart, first at one word per cycle on every link. In the first
+       run every single of the train forms a prompt and a delayed record, so the sorter refuses the
+       merge in hundreds of cycles. In the second, ``DELAY`` puts two singles in every delayed window,
+       so the sorter takes a single in almost every cycle. Windows of one ``WINDOW`` end in the order
+       they open, and no single may get ``window_full``
    * - ``apply_stop_armed``
      - A stop after the apply marker, a stop while armed, and a start with the cancelled set
    * - ``apply_near_watermark``
