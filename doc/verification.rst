@@ -988,7 +988,7 @@ place.
    * - Run
      - Result
    * - ``dv/model/test_model.py``
-     - 27 cases pass
+     - 31 cases pass
    * - The top-level scenarios and the model self-test of ``dv/tests.txt`` (``make test``, run as
        ``dv/run_tests.py -k``)
      - 87 pass. ``stress_all_4ns_seed3`` (a link FIFO overflows behind a sorter backlog) and
@@ -996,7 +996,6 @@ place.
    * - Silent ticks, the same runs
      - 3,550 counters decided to the tick and equal to the model. 12 counters of ``lateness_long`` are
        left open by frames that W opens after local time has entered them
-     - 28 cases pass
    * - The tests of ``dv/tests.txt`` (``make test``, and again under ``make coverage``)
      - 111 pass. ``stress_all_4ns_seed3`` is known-failing (a link FIFO overflows behind a sorter backlog)
    * - ``full_frames_large`` (``make full-frames``)
