@@ -85,7 +85,13 @@ module formal_cbd_merge
     view_q       <= i_view;
     apply_time_q <= i_apply_time;
     assume (i_frame_start == FRAME_START);
+`ifdef RELEASE_TASK
+    // Only the start of local time lies in the window here. Kept there for the whole depth, it
+    // would keep the hold point, and so W, low in the window.
+    if (step_r == '0) assume (near_start({now, SUBTICK_W'(0)}));
+`else
     assume (near_start({now, SUBTICK_W'(0)}));
+`endif
     assume (near_start({i_stop_time, SUBTICK_W'(0)}));
     assume (near_start({i_apply_time, SUBTICK_W'(0)}));
     assume (near_start({i_view.mid, SUBTICK_W'(0)}));
