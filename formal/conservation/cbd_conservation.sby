@@ -30,7 +30,7 @@ ingress_reach ingress_cut bitwuzla
 chain: mode bmc
 chain: depth 15
 sorter: mode bmc
-sorter: depth 14
+sorter: depth 15
 merge: mode bmc
 merge: depth 17
 ingress: mode bmc
@@ -38,7 +38,7 @@ ingress: depth 16
 chain_reach: mode cover
 chain_reach: depth 15
 sorter_reach: mode cover
-sorter_reach: depth 14
+sorter_reach: depth 15
 merge_reach: mode cover
 merge_reach: depth 17
 ingress_reach: mode cover
