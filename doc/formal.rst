@@ -165,7 +165,21 @@ tree, so it cannot pass such a single before the root has decided on it, and the
 near step 30, far beyond the time budget of ``make formal``. ``release_ahead`` instead checks the stronger
 rule that W passes such a single only once it is decided. That check sits in the cycle W passes, which is
 step 14 at the earliest. ``release_reach`` covers both checks: a single taken behind W and passed for 16
-cycles in step 20, and W passing a single taken ahead of it in step 14.
+cycles in step 20, and W passing a single taken ahead of it in step 14. In a scratch copy with each
+assertion replaced by ``assert (1'b0)``, ``release`` fails in step 20 and ``release_ahead`` in step 14, so
+both checks are made within their depths.
+
+The root never moves W to local time minus 6 ticks or beyond (the interface specification, Merge order
+and the watermark). Local time in the release tasks starts anywhere in the window of the driven times and
+counts on from there, so the hold keeps heads in some traces and nothing in others. Held in the window
+for the whole depth, local time would keep W in the lower part of it.
+
+The architecture gives the release bound for a single with nothing holding it. A late single can queue in
+the root behind a head that the hold keeps, and it can then wait longer than 18 cycles. No trace within
+the depth exceeds the bound, and the tasks make no assumption to rule this case out, because a link may
+stamp its words ahead of local time. Should a deeper run find such a trace, the tasks need the condition
+that the hold keeps nothing, which holds when every word offered is stamped more than 7 ticks behind
+local time.
 
 To reach depth 20 within the budget, these tasks define ``CBD_NARROW_TIME``, which narrows the time
 base of ``cbd_pkg`` for them. The merge RTL is the same as in the block.
@@ -198,7 +212,8 @@ base of ``cbd_pkg`` for them. The merge RTL is the same as in the block.
 
 The clamp follows the key width, so its relation to the keys is the one of the block. Every time these
 tasks drive lies within 2^6 units of ``FRAME_START``, which is 32 units below the 16-bit wrap, so times
-on both sides of the wrap occur.
+on both sides of the wrap occur. Local time in the release tasks is the exception. It starts in that
+window and runs up to 23 ticks past it.
 
 Proofs by induction
 -------------------
@@ -312,15 +327,10 @@ Results
 
 Every task passes. For a bounded task a depth of N means N cycles from reset, so a check holds in every
 trace of N cycles. For the two induction tasks the depth is the length of the induction step, and the
-property holds in every trace. The times are those of one ``make formal`` run with 4 jobs on a shared
-8-core machine under heavy load (a load average between 20 and 50, with the solvers often at 12 to 25
-percent of a core each). The whole run took 2638 s of wall time and the 18 tasks 1752 s of processor
-time, so the 15-minute budget of ``make formal`` was not met in this run. The 13 tasks that were there
-before took 1673 s of processor time here against 954 s in the earlier run at a load near 30, with no
-change to what they check, so we put most of the difference down to the load. The five new tasks took
-79 s of processor time. A run on free cores was not measured. The two release tasks and
-``release_reach`` were timed on their own, one after another beside other jobs at a load average near
-13, and took 158 s of wall time and 148 s of processor time together. The last column gives the processor time of each reach
+property holds in every trace. The times below come from separate runs of each task with ``sby`` from
+the repository root, started the way ``make formal`` starts them, with two tasks at once on a shared
+8-core machine at a load average near 20. The 20 tasks took 2332 s of wall time and 1468 s of processor
+time in all. A run on free cores was not measured. The last column gives the wall time of each reach
 task.
 
 .. list-table::
@@ -336,77 +346,77 @@ task.
    * - conservation ``chain``
      - abc bmc3
      - 15
-     - 715
-     - 143
-     - order drops from step 10 (``chain_reach``, smtbmc bitwuzla, 77 s). No late or sorter outcome
+     - 153
+     - 104
+     - order drops from step 10 (``chain_reach``, smtbmc bitwuzla, 46 s). No late or sorter outcome
    * - conservation ``sorter``
      - smtbmc yices
-     - 14
-     - 2086
-     - 330
-     - arrival outcome at step 10, close marker out at 12, close outcome at 13 (``sorter_reach``,
-       smtbmc bitwuzla, 162 s)
+     - 15
+     - 366
+     - 366
+     - arrival outcome at step 10, close marker out at 12, close outcome at 14 (``sorter_reach``,
+       smtbmc bitwuzla, 127 s)
    * - conservation ``merge``
      - abc bmc3
      - 17
-     - 823
-     - 108
-     - close marker at step 14, in-range release at 16 (``merge_reach``, smtbmc yices, 171 s). No late
-       event
+     - 192
+     - 106
+     - close marker at step 14, in-range release at 16 (``merge_reach``, smtbmc yices, 402 s). No
+       late event
    * - conservation ``ingress``
      - abc bmc3
      - 16
-     - 1635
-     - 230
-     - dead ticks at step 9, order drop at 10, a single out at 11 (``ingress_reach``, smtbmc bitwuzla,
-       12 s). A drained ingress after traffic at step 36 (``ingress_drain_reach``, btor btormc, depth
-       40, 24 s)
+     - 311
+     - 147
+     - dead ticks at step 9, order drop at 10, a single out at 11 (``ingress_reach``, smtbmc
+       bitwuzla, 5 s). A drained ingress after traffic at step 36 (``ingress_drain_reach``, btor
+       btormc, depth 40, 12 s)
    * - conservation ``ingress_mark``
      - smtbmc bitwuzla
      - 1 (induction)
-     - 262
-     - 28
+     - 33
+     - 18
      - the marked single out as an item at step 11 and as a held drop at 15 (``ingress_mark_reach``,
-       btor btormc, depth 16, 6 s)
+       btor btormc, depth 16, 4 s)
    * - merge ``order``
      - abc bmc3
      - 20
-     - 589
-     - 127
+     - 174
+     - 75
      - no cover task
    * - merge ``count``
      - smtbmc yices
      - 20
-     - 260
-     - 54
+     - 21
+     - 21
      - no cover task
    * - merge ``release``
      - abc bmc3
      - 24
-     - 19
-     - 19
+     - 42
+     - 24
      - a single taken behind W and passed for 16 cycles at step 20, first check of the bound
-       (``release_reach``, btor btormc, depth 24, 24 s)
+       (``release_reach``, btor btormc, depth 24, 31 s)
    * - merge ``release_ahead``
      - abc bmc3
      - 15
-     - 114
-     - 105
+     - 92
+     - 81
      - W passing a single taken ahead of it at step 14, its only checked step (``release_reach``)
    * - merge ``mark``
      - smtbmc bitwuzla
      - 1 (induction)
-     - 41
-     - 7
+     - 10
+     - 4
      - the marked single released and counted late, both at step 15 (``mark_reach``, btor btormc,
-       depth 20, 14 s)
+       depth 20, 7 s)
    * - sorter ``pairs``
      - abc bmc3
      - 18
-     - 333
-     - 187
+     - 234
+     - 91
      - a prompt and a delayed pair of the tagged singles, both at step 11 (``reach``, smtbmc yices,
-       62 s)
+       70 s)
 
 Simulation of the same checks
 -----------------------------
@@ -523,6 +533,8 @@ What is not proved
 - The merge at 56 bits. The merge tasks run on the narrowed time base described above, and the block's
   widths are only simulated (the ``merge`` unit test and the conservation tests).
 - The release bound with a silent link, an arm or a stop, which ``release`` rules out.
+- The release bound for a late single queued behind a head that the local-time hold keeps, beyond the
+  depth. The architecture does not give the bound for that case.
 - The release bound once the merge has filled. ``release`` checks it in steps 20 to 23 only and
   ``release_ahead`` in step 14 only, so both check singles taken in the first cycles after the start,
   while the queues of the merge are still nearly empty.
