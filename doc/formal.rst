@@ -26,9 +26,9 @@ repository root. One task can be run alone, for example:
    sby -f formal/conservation/cbd_conservation.sby merge
 
 The whole target must finish within 15 minutes on 4 cores. The depths below were chosen for that
-budget, which the last run, under heavy load, did not meet (see Results). Near these depths every
-further step costs about two to three times the solver time of the one before (``order`` and ``pairs``,
-for example), so the budget rather than the design sets them.
+budget, which the last run met with 2 jobs (see Results). Near these depths every further step costs
+about two to three times the solver time of the one before (``order`` and ``pairs``, for example), so
+the budget rather than the design sets them.
 
 Conservation
 ------------
@@ -327,11 +327,11 @@ Results
 
 Every task passes. For a bounded task a depth of N means N cycles from reset, so a check holds in every
 trace of N cycles. For the two induction tasks the depth is the length of the induction step, and the
-property holds in every trace. The times below come from separate runs of each task with ``sby`` from
-the repository root, started the way ``make formal`` starts them, with two tasks at once on a shared
-8-core machine at a load average near 20. The 20 tasks took 2332 s of wall time and 1468 s of processor
-time in all. A run on free cores was not measured. The last column gives the wall time of each reach
-task.
+property holds in every trace. The times are those of one ``make formal`` run with 2 jobs
+(``FORMAL_JOBS=2``) on a shared 8-core machine at a load average between 2 and 10. The whole run took
+665 s of wall time and the 20 tasks 1338 s of processor time. Separate runs of every task at a load
+average near 20, two at a time, took 1468 s of processor time in all, with the conservation ``sorter``
+task the longest at 366 s. The last column gives the wall time of each reach task.
 
 .. list-table::
    :header-rows: 1
@@ -346,77 +346,78 @@ task.
    * - conservation ``chain``
      - abc bmc3
      - 15
-     - 153
-     - 104
-     - order drops from step 10 (``chain_reach``, smtbmc bitwuzla, 46 s). No late or sorter outcome
+     - 78
+     - 94
+     - order drops from step 10 (``chain_reach``, smtbmc bitwuzla, 45 s). No late or sorter outcome
    * - conservation ``sorter``
      - smtbmc yices
      - 15
-     - 366
-     - 366
+     - 306
+     - 306
      - arrival outcome at step 10, close marker out at 12, close outcome at 14 (``sorter_reach``,
-       smtbmc bitwuzla, 127 s)
+       smtbmc bitwuzla, 123 s)
    * - conservation ``merge``
      - abc bmc3
      - 17
-     - 192
-     - 106
-     - close marker at step 14, in-range release at 16 (``merge_reach``, smtbmc yices, 402 s). No
+     - 91
+     - 96
+     - close marker at step 14, in-range release at 16 (``merge_reach``, smtbmc yices, 166 s). No
        late event
    * - conservation ``ingress``
      - abc bmc3
      - 16
-     - 311
-     - 147
+     - 135
+     - 137
      - dead ticks at step 9, order drop at 10, a single out at 11 (``ingress_reach``, smtbmc
-       bitwuzla, 5 s). A drained ingress after traffic at step 36 (``ingress_drain_reach``, btor
-       btormc, depth 40, 12 s)
+       bitwuzla, 6 s). A drained ingress after traffic at step 36 (``ingress_drain_reach``, btor
+       btormc, depth 40, 16 s)
    * - conservation ``ingress_mark``
      - smtbmc bitwuzla
      - 1 (induction)
-     - 33
-     - 18
+     - 14
+     - 14
      - the marked single out as an item at step 11 and as a held drop at 15 (``ingress_mark_reach``,
        btor btormc, depth 16, 4 s)
    * - merge ``order``
      - abc bmc3
      - 20
-     - 174
-     - 75
+     - 53
+     - 54
      - no cover task
    * - merge ``count``
      - smtbmc yices
      - 20
-     - 21
-     - 21
+     - 25
+     - 25
      - no cover task
    * - merge ``release``
      - abc bmc3
      - 24
-     - 42
-     - 24
+     - 17
+     - 18
      - a single taken behind W and passed for 16 cycles at step 20, first check of the bound
-       (``release_reach``, btor btormc, depth 24, 31 s)
+       (``release_reach``, btor btormc, depth 24, 36 s)
    * - merge ``release_ahead``
      - abc bmc3
      - 15
-     - 92
-     - 81
+     - 87
+     - 85
      - W passing a single taken ahead of it at step 14, its only checked step (``release_reach``)
    * - merge ``mark``
      - smtbmc bitwuzla
      - 1 (induction)
-     - 10
+     - 3
      - 4
      - the marked single released and counted late, both at step 15 (``mark_reach``, btor btormc,
-       depth 20, 7 s)
+       depth 20, 8 s)
    * - sorter ``pairs``
      - abc bmc3
      - 18
-     - 234
-     - 91
+     - 62
+     - 63
      - a prompt and a delayed pair of the tagged singles, both at step 11 (``reach``, smtbmc yices,
-       70 s)
+       34 s)
+
 
 Simulation of the same checks
 -----------------------------
