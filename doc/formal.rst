@@ -84,10 +84,11 @@ control and the accountant by free inputs, constrained to what those units may l
        the link contract (``IN_ORDER``) times never decrease and never lag local time by more than
        ``LATENESS``. Without it any order is allowed, so ``order`` and ``late`` occur
    * - Frame view
-     - A stand-in for the accountant. The view is published some cycles after start, with B(0) =
-       ``FRAME_START`` and free lengths of at least 512 ticks. ``closing`` rises 1 to 4 cycles after
-       ``o_close_inserted``, the bank is flushed ``EVENT_DRAIN_CYCLES`` (24) cycles after the sorter lets
-       the close marker out, and the view advances at any later cycle, at most twice
+     - A stand-in for the accountant. The view runs from the second cycle after start, before the
+       first word takes its slot, with B(0) = ``FRAME_START`` and free lengths of at least 512 ticks.
+       ``closing`` rises 1 to 4 cycles after ``o_close_inserted``, the bank is flushed
+       ``EVENT_DRAIN_CYCLES`` (24) cycles after the sorter lets the close marker out, and the view
+       advances at any later cycle, at most twice
    * - Settings
      - Free within their register limits and held for the run. No arm and no stop
    * - Reset

@@ -54,7 +54,9 @@ module formal_cbd_frame_view
       lag_r         <= '0;
       drain_r       <= '0;
     end else begin
-      if (i_started && !running_r && i_view_go) begin
+      // Running rises right after the start, not on a free cycle, because the first word of a run
+      // takes its slot four cycles after the start
+      if (i_started && !running_r) begin
         running_r <= 1'b1;
       end
 
