@@ -449,6 +449,9 @@ single of frame 1 lay 282 units before the close point with a 705-unit window.
      - keep the link contract, with other random streams (``+verilator+seed+N``)
    * - ``formal_sim_any_order``
      - in any order, so ``order`` and ``late`` are frequent
+   * - ``formal_sim_any_order_long``
+     - in any order, with 1,100 more tail cycles from the shared generator (``+run_cycles=2000
+       +tail_cycles=1400``), so that every later run draws another stream
 
 Every proof property except the ``release_ahead`` rule also runs as a concurrent assertion in a test of
 ``make test``. The induction invariants of the units are concurrent assertions in the modules themselves,

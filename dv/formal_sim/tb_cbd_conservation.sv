@@ -15,6 +15,10 @@ module tb_cbd_conservation;
   localparam int LATE_TAIL_CYCLES = 1100;
   localparam int RESET_CYCLES = 3;
 
+  // A longer run draws another stream, in which the ingress stage meets other drop orders
+  int   run_cycles = RUN_CYCLES;
+  int   tail_cycles = TAIL_CYCLES;
+
   logic clk;
   logic rst_n;
 
@@ -258,7 +262,7 @@ module tb_cbd_conservation;
     if (number % 5 == 2) begin
       c_length[1] = FRAME_LEN_W'(512 + draw_below(300));
       c_set.frame_start = c_now_init +
-          tick_t'(RUN_CYCLES - TAIL_CYCLES + RESET_CYCLES + draw_below(16)) - tick_t'(c_length[0]);
+          tick_t'(run_cycles - tail_cycles + RESET_CYCLES + draw_below(16)) - tick_t'(c_length[0]);
     end
 
     // A queue run pairs every single under all in the widest window, so arrival records fill the
@@ -401,11 +405,11 @@ module tb_cbd_conservation;
       spread = 16;
     end
 
-    for (int cycle = 0; cycle < RUN_CYCLES + LATE_TAIL_CYCLES; cycle++) begin
+    for (int cycle = 0; cycle < run_cycles + LATE_TAIL_CYCLES; cycle++) begin
       @(negedge clk);
-      late_draws = cycle >= RUN_CYCLES;
-      tail = cycle >= RUN_CYCLES - TAIL_CYCLES;
-      if (cycle == RUN_CYCLES - TAIL_CYCLES) begin
+      late_draws = cycle >= run_cycles;
+      tail = cycle >= run_cycles - tail_cycles;
+      if (cycle == run_cycles - tail_cycles) begin
         tail_done = '0;
         for (int link = 0; link < NUM_LINKS; link++) tail_heartbeats[link] = heartbeats_taken[link];
       end
@@ -450,7 +454,7 @@ module tb_cbd_conservation;
 
       // Sorter stage: the tail sends watermarks far ahead
       s_start_go = chance(25);
-      s_item_go  = tail ? cycle < RUN_CYCLES - TAIL_CYCLES + 8 : chance(60);
+      s_item_go  = tail ? cycle < run_cycles - tail_cycles + 8 : chance(60);
       case (draw_below(
           20
       ))
@@ -618,6 +622,8 @@ module tb_cbd_conservation;
 
   initial begin
     if (!$value$plusargs("name=%s", name)) name = "formal_sim";
+    void'($value$plusargs("run_cycles=%d", run_cycles));
+    void'($value$plusargs("tail_cycles=%d", tail_cycles));
     for (int counter = 0; counter < NUM_MODULE_COUNTERS; counter++) counted[counter] = 0;
     {chain_drained, sorter_drained, merge_drained, ingress_drained} = '0;
     {closes, advances, markers, range_outcomes, merge_lates, ingress_drops} = '0;

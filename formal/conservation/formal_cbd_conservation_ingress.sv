@@ -322,19 +322,41 @@ module formal_cbd_conservation_ingress
   // The ingress holds a drop stamped ahead of local time until local time passes it, so drops can
   // leave out of order. An in-range event takes the oldest pending drop of its landing frame. A range
   // event takes the oldest pending drop of a frame before the open ones, else of the earliest frame
-  // after them, else the oldest of all.
-  function automatic logic [4:0] drop_rank(logic [2:0] frame, logic [FRAME_W-1:0] oldest);
+  // after them, else the oldest of all. The oldest frame of the view is no longer open once it is
+  // closing.
+  function automatic logic [4:0] drop_rank(logic [2:0] frame, logic [FRAME_W-1:0] oldest,
+                                           logic closing);
     if (frame == FRAME_BEFORE || (frame < 3'(NUM_FRAMES) && frame < 3'(oldest))) return 5'd0;
+    if (closing && frame == 3'(oldest)) return 5'd0;
     if (frame == FRAME_AFTER || frame > 3'(oldest) + 3'd1) return {2'd1, frame};
     return {2'd2, 3'd0};
   endfunction
 
+  // View of the slot. A drop takes its slot against the view three cycles before it leaves, and
+  // closing can rise in between, so a range event is ranked against that older view.
+  localparam int SLOT_LAG = 3;
+
+  logic [SLOT_LAG-1:0][FRAME_W-1:0] slot_frame_r;
+  logic [SLOT_LAG-1:0]              slot_closing_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      slot_frame_r   <= '0;
+      slot_closing_r <= '0;
+    end else begin
+      slot_frame_r   <= {slot_frame_r[SLOT_LAG-2:0], frame_r};
+      slot_closing_r <= {slot_closing_r[SLOT_LAG-2:0], view.closing};
+    end
+  end
+
   always_comb begin
     logic [4:0] best;
+    logic [4:0] rank;
     drop_found = 1'b0;
     drop_match = '0;
     best       = '1;
     for (int entry = 0; entry < WORDS_MAX; entry++) begin
+      rank = drop_rank(drop_queue_r[entry], slot_frame_r[SLOT_LAG-1], slot_closing_r[SLOT_LAG-1]);
       if (QUEUE_W'(entry) < drop_count_r) begin
         if (!lane.drop_slot.range) begin
           if (!drop_found && drop_queue_r[entry] == {1'b0, landing_frame(
@@ -343,10 +365,10 @@ module formal_cbd_conservation_ingress
             drop_found = 1'b1;
             drop_match = QUEUE_W'(entry);
           end
-        end else if (!drop_found || drop_rank(drop_queue_r[entry], frame_r) < best) begin
+        end else if (!drop_found || rank < best) begin
           drop_found = 1'b1;
           drop_match = QUEUE_W'(entry);
-          best       = drop_rank(drop_queue_r[entry], frame_r);
+          best       = rank;
         end
       end
     end
