@@ -84,10 +84,11 @@ control and the accountant by free inputs, constrained to what those units may l
        the link contract (``IN_ORDER``) times never decrease and never lag local time by more than
        ``LATENESS``. Without it any order is allowed, so ``order`` and ``late`` occur
    * - Frame view
-     - A stand-in for the accountant. The view is published some cycles after start, with B(0) =
-       ``FRAME_START`` and free lengths of at least 512 ticks. ``closing`` rises 1 to 4 cycles after
-       ``o_close_inserted``, the bank is flushed ``EVENT_DRAIN_CYCLES`` (24) cycles after the sorter lets
-       the close marker out, and the view advances at any later cycle, at most twice
+     - A stand-in for the accountant. The view runs from the second cycle after start, before the
+       first word takes its slot, with B(0) = ``FRAME_START`` and free lengths of at least 512 ticks.
+       ``closing`` rises 1 to 4 cycles after ``o_close_inserted``, the bank is flushed
+       ``EVENT_DRAIN_CYCLES`` (24) cycles after the sorter lets the close marker out, and the view
+       advances at any later cycle, at most twice
    * - Settings
      - Free within their register limits and held for the run. No arm and no stop
    * - Reset
@@ -459,6 +460,9 @@ single of frame 1 lay 282 units before the close point with a 705-unit window.
      - keep the link contract, with other random streams (``+verilator+seed+N``)
    * - ``formal_sim_any_order``
      - in any order, so ``order`` and ``late`` are frequent
+   * - ``formal_sim_any_order_long``
+     - in any order, with 1,100 more tail cycles from the shared generator (``+run_cycles=2000
+       +tail_cycles=1400``), so that every later run draws another stream
 
 Every proof property except the ``release_ahead`` rule also runs as a concurrent assertion in a test of
 ``make test``. The induction invariants of the units are concurrent assertions in the modules themselves,
