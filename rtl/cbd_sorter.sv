@@ -1,9 +1,10 @@
 // Coincidence sorter. Every qualified single opens a prompt window and enters the delay line,
 // and when the live stream reaches a delayed single's time plus DELAY it moves into the delayed
-// window buffer just ahead of the live single that reaches it. The window stage takes one item
-// per cycle, windows close on the watermarks that travel with the stream, and a marker leaves
-// only once every window its own watermark has passed is closed and has sent its events, counts and
-// records. A single just before the close point can still have its window open then.
+// window buffer ahead of the live single that reaches it, at most one item early. The window
+// stage takes one item per cycle, windows close on the watermarks that travel with the stream,
+// and a marker leaves only once every window its own watermark has passed is closed and has
+// sent its events, counts and records. A single just before the close point can still have its
+// window open then.
 module cbd_sorter
   import cbd_pkg::*;
   import cbd_sorter_pkg::*;
@@ -98,6 +99,15 @@ module cbd_sorter
   logic                                  push;
   logic                                  push_skip;
   delayed_t                              push_entry;
+  logic                                  pop;
+
+  // Early moves for the next item
+  logic                                  next_joins;
+  logic [1:0]                            next_due;
+  logic                                  early;
+  logic                                  second;
+  logic                                  second_open_due;
+  logic [DELAY_COUNT_W-1:0]              early_count_r;
 
   // Delayed window order
   logic                                  last_valid_r;
@@ -150,6 +160,7 @@ module cbd_sorter
 
   logic                                  d_full;
   logic                                  d_live_full;
+  logic                                  d_two_free;
   logic                                  d_closing;
   logic                                  d_saturated;
   logic [WINDOW_DEPTH-1:0]               d_pairs;
@@ -316,7 +327,8 @@ module cbd_sorter
     end
   end
 
-  assign line_full = 32'(line_count) - 32'(move) >= DELAY_DEPTH;
+  // Windows moved early still count as in the line until their own item arrives.
+  assign line_full = 32'(line_count) + 32'(early_count_r) - 32'(move) >= DELAY_DEPTH;
 
   assign last_distance = clock_since(w_item_r.clock_single, last_clock_r);
   assign order_skip    = last_valid_r && !far_r && (w_item_r.era_single == last_era_r) &&
@@ -336,7 +348,8 @@ module cbd_sorter
       .i_start     (i_start),
       .i_push      (push),
       .i_push_entry(push_entry),
-      .i_pop       (move),
+      .i_pop       (pop),
+      .i_pop_second(second),
       .o_head      (head),
       .o_head_valid(head_valid),
       .o_head_known(head_known),
@@ -381,10 +394,11 @@ module cbd_sorter
     end
   end
 
-  // One delay line entry moves per cycle, and the item waits while more are due. d_full says
-  // whether every entry holds a window open at the last start compared. When it does, or the
-  // buffer has no free entry, the move waits one cycle for the compares against its own start.
-  // It is then skipped if d_full still holds, or else waits for an ended entry to close.
+  // One delay line entry moves per cycle for the item itself, and the item waits while more are
+  // due. d_full says whether every entry holds a window open at the last start compared. When
+  // it does, or the buffer has no free entry, the move waits one cycle for the compares against
+  // its own start. It is then skipped if d_full still holds, or else waits for an ended entry
+  // to close.
   assign delayed_wait = ((d_full || d_live_full) && !full_checked_r) ||
                         (!d_full && d_live_full && d_closing);
   assign move         = w_valid_r && head_due[0] && !delayed_wait;
@@ -392,6 +406,42 @@ module cbd_sorter
   assign move_in      = move && !d_full;
   assign settled      = head_known[0] &&
                         !(head_due[0] && (delayed_wait || !head_known[1] || head_due[1]));
+
+  // Windows due for the next item can move in ahead of it, when that item is a qualified single
+  // and entries are free. A cycle in which the item has no window due moves up to two, and the
+  // cycle of its last move one more. They are never skipped, because a free entry means fewer
+  // open windows than entries at their start. They start after this item's single, so it never
+  // joins them. Markers move nothing early, so an apply or a close still sees every window of
+  // its own watermark.
+  assign next_joins = c_valid && (c_item.kind == ITEM_SINGLE) && c_item.qualified;
+
+  always_comb begin
+    for (int position = 0; position < 2; position++) begin
+      clock_t reach;
+      reach = clock_since(c_item.clock_single, head[position].start);
+      next_due[position] = head_valid[position] &&
+                           ((head[position].era != c_item.era_single) || !reach[CLOCK_W-1]);
+    end
+  end
+
+  assign early  = w_valid_r && !marker && next_joins && !head_due[0] && next_due[0] &&
+                  !d_live_full;
+  assign second = w_valid_r && !marker && next_joins && !head_due[1] && next_due[1] &&
+                  d_two_free && (early || move_in);
+  assign pop    = move || early;
+
+  assign second_open_due = past_window(due_clock, due_era, head[1].start, head[1].era,
+                                       head[1].window);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_start) begin
+      early_count_r <= '0;
+    end else if (shift) begin
+      early_count_r <= '0;
+    end else begin
+      early_count_r <= early_count_r + DELAY_COUNT_W'(early) + DELAY_COUNT_W'(second);
+    end
+  end
 
   // The same for a single arriving at a full prompt buffer. Windows that end before its time are
   // no longer open, so it waits one cycle for them to turn due and then for their closes. The
@@ -446,6 +496,10 @@ module cbd_sorter
       .i_open_window   (window_r),
       .i_open_policy   (policy_r),
       .i_open_due      (prompt_open_due),
+      .i_open_next     (1'b0),
+      .i_second        (1'b0),
+      .i_second_entry  ('0),
+      .i_second_due    (1'b0),
       .i_join          (final_join),
       .i_join_hit      (w_item_r.member.hit),
       .i_join_clock    (w_item_r.clock_single),
@@ -461,6 +515,7 @@ module cbd_sorter
       .i_probe_era     ('0),
       .i_item_done     (1'b0),
       .o_full          (p_full),
+      .o_two_free      (),
       .o_open_full     (),
       .o_closing       (p_closing),
       .o_saturated     (p_saturated),
@@ -502,6 +557,10 @@ module cbd_sorter
       .i_open_window   (head[0].window),
       .i_open_policy   (policy_r),
       .i_open_due      (delayed_open_due),
+      .i_open_next     (early),
+      .i_second        (second),
+      .i_second_entry  (head[1]),
+      .i_second_due    (second_open_due),
       .i_join          (final_join),
       .i_join_hit      (w_item_r.member.hit),
       .i_join_clock    (w_item_r.clock_single),
@@ -517,6 +576,7 @@ module cbd_sorter
       .i_probe_era     (head[0].era),
       .i_item_done     (latch),
       .o_full          (d_live_full),
+      .o_two_free      (d_two_free),
       .o_open_full     (d_full),
       .o_closing       (d_closing),
       .o_saturated     (d_saturated),
@@ -661,7 +721,12 @@ module cbd_sorter
       ((prompt_keep & ~p_live) == '0) && ((delayed_keep & ~d_live) == '0));
 
   a_one_move_per_cycle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_start) move |-> head_valid[0]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_start)
+      (move |-> head_valid[0]) and !(move && early));
+
+  a_early_not_due :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_start)
+      (early |-> !head_due[0] && !d_full) and (second |-> pop && !head_due[1] && !move_skip));
 
   a_marker_after_drain :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_start)

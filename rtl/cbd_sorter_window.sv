@@ -25,6 +25,12 @@ module cbd_sorter_window
     input  logic [WINDOW_W-1:0]                 i_open_window,
     input  policy_e                             i_open_policy,
     input  logic                                i_open_due,
+    input  logic                                i_open_next,
+
+    // A second window for the next item, in the same cycle as the one above
+    input  logic                                i_second,
+    input  delayed_t                            i_second_entry,
+    input  logic                                i_second_due,
 
     // A qualified single tries every open window
     input  logic                                i_join,
@@ -50,6 +56,7 @@ module cbd_sorter_window
 
     // Occupancy
     output logic                                o_full,
+    output logic                                o_two_free,
     output logic                                o_open_full,
     output logic                                o_closing,
     output logic                                o_saturated,
@@ -116,6 +123,11 @@ module cbd_sorter_window
   logic [DEPTH-1:0]                         vacant;
   index_t                                   tail;
   logic [DEPTH-1:0]                         tail_onehot;
+  logic [DEPTH-1:0]                         vacant_after;
+  index_t                                   second_tail;
+  logic                                     two_vacant;
+  logic [DEPTH-1:0]                         first_here;
+  logic [DEPTH-1:0]                         second_here;
 
   // Outcome store, in arrival order
   logic [LINK_W-1:0]                        outcome_module_r [OUTCOMES];
@@ -132,6 +144,7 @@ module cbd_sorter_window
   logic                                     release_outcome;
 
   // Join
+  logic                                     opening;
   logic [DEPTH-1:0]                         candidate;
   logic [DEPTH-1:0]                         pair;
   logic [DEPTH-1:0]                         all_pairs_policy;
@@ -194,6 +207,22 @@ module cbd_sorter_window
     tail_onehot[tail] = 1'b1;
   end
 
+  assign vacant_after = vacant & ~tail_onehot;
+  assign two_vacant   = |vacant_after;
+
+  always_comb begin
+    second_tail = '0;
+    for (int entry = DEPTH - 1; entry >= 0; entry--) begin
+      if (vacant_after[entry]) begin
+        second_tail = index_t'(entry);
+      end
+    end
+    for (int entry = 0; entry < DEPTH; entry++) begin
+      first_here[entry]  = opening && index_t'(entry) == tail;
+      second_here[entry] = i_second && index_t'(entry) == second_tail;
+    end
+  end
+
   assign outcome_tail  = outcome_alloc_ptr_r[OUTCOME_INDEX_W-1:0];
   assign outcome_head  = outcome_free_ptr_r[OUTCOME_INDEX_W-1:0];
   assign outcomes_full = PROMPT &&
@@ -209,6 +238,10 @@ module cbd_sorter_window
                                 i_join_accept[member_r[entry].hit.module_id[MODULE_W-1:0]];
     end
   end
+
+  // A delayed window moved in for the next item starts after the joining single, so only a
+  // window moved in for this item is tested. That keeps the early move off the pair path.
+  assign opening = i_open || i_open_next;
 
   // A delayed window moving in this cycle can take the joining single at once
   assign new_candidate = !PROMPT && i_open && !i_open_due && (i_open_era == i_join_era) &&
@@ -226,7 +259,7 @@ module cbd_sorter_window
 
   always_comb begin
     for (int entry = 0; entry < DEPTH; entry++) begin
-      present[entry] = (i_open && index_t'(entry) == tail) ? i_open_member : member_r[entry];
+      present[entry] = first_here[entry] ? i_open_member : member_r[entry];
     end
   end
 
@@ -250,7 +283,7 @@ module cbd_sorter_window
   // Entry contents
   always_ff @(posedge i_clk) begin
     for (int entry = 0; entry < DEPTH; entry++) begin
-      if (i_open && index_t'(entry) == tail) begin
+      if (first_here[entry]) begin
         member_r[entry]     <= i_open_member;
         start_r[entry]      <= i_open_start;
         era_r[entry]        <= i_open_era;
@@ -261,6 +294,21 @@ module cbd_sorter_window
         best_index_r[entry] <= outcome_tail;
         best_entry_r[entry] <= 1'b0;
         pair_count_r[entry] <= (i_join && new_pair) ? STAT_COUNT_W'(1) : '0;
+        mask_r[entry]       <= '0;
+        own_r[entry]        <= outcome_tail;
+        paired_r[entry]     <= 1'b0;
+        geometry_r[entry]   <= 1'b0;
+      end else if (second_here[entry]) begin
+        member_r[entry]     <= i_second_entry.member;
+        start_r[entry]      <= i_second_entry.start;
+        era_r[entry]        <= i_second_entry.era;
+        window_r[entry]     <= i_second_entry.window;
+        policy_r[entry]     <= i_open_policy;
+        seen_r[entry]       <= SEEN_NONE;
+        best_r[entry]       <= new_joiner;
+        best_index_r[entry] <= outcome_tail;
+        best_entry_r[entry] <= 1'b0;
+        pair_count_r[entry] <= '0;
         mask_r[entry]       <= '0;
         own_r[entry]        <= outcome_tail;
         paired_r[entry]     <= 1'b0;
@@ -364,9 +412,13 @@ module cbd_sorter_window
       issued_r <= '0;
     end else begin
       for (int entry = 0; entry < DEPTH; entry++) begin
-        if (i_open && index_t'(entry) == tail) begin
+        if (first_here[entry]) begin
           live_r[entry]   <= 1'b1;
           due_r[entry]    <= i_open_due;
+          issued_r[entry] <= 1'b0;
+        end else if (second_here[entry]) begin
+          live_r[entry]   <= 1'b1;
+          due_r[entry]    <= i_second_due;
           issued_r[entry] <= 1'b0;
         end else begin
           if (k2_valid_r && index_t'(entry) == k2_index_r) begin
@@ -402,7 +454,7 @@ module cbd_sorter_window
       counted_r <= '0;
     end else begin
       for (int entry = 0; entry < DEPTH; entry++) begin
-        if (!PROMPT && i_open && index_t'(entry) == tail) begin
+        if (!PROMPT && (first_here[entry] || second_here[entry])) begin
           counted_r[entry] <= 1'b1;
         end else if (ended[entry]) begin
           counted_r[entry] <= 1'b0;
@@ -548,6 +600,7 @@ module cbd_sorter_window
   end
 
   assign o_full      = !(|vacant) || outcomes_full;
+  assign o_two_free  = two_vacant && !outcomes_full;
   assign o_open_full = &counted_r;
   assign o_closing   = k1_valid_r || k2_valid_r || (|close_waiting) || release_outcome;
   assign o_members   = member_r;
@@ -564,10 +617,21 @@ module cbd_sorter_window
   assert property (@(posedge i_clk) (DEPTH & (DEPTH - 1)) == 0);
 
   a_open_has_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_start) i_open |-> !o_full);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_start) opening |-> !o_full);
 
   a_tail_free :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_start) i_open |-> !live_r[tail]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_start) opening |-> !live_r[tail]);
+
+  a_one_open :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_start) !(i_open && i_open_next));
+
+  a_next_opens_delayed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_start)
+      i_open_next || i_second |-> !PROMPT);
+
+  a_second_has_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_start)
+      i_second |-> opening && two_vacant);
 
   a_issue_due :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_start)
@@ -602,7 +666,7 @@ module cbd_sorter_window
 
   a_open_not_counted :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_start)
-      i_open |-> !counted_r[tail]);
+      (opening |-> !counted_r[tail]) and (i_second |-> !counted_r[second_tail]));
 
   a_prompt_counts_nothing :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_start)
