@@ -252,6 +252,23 @@ finishes an item while the entry is already due. The entry's end then lies behin
 started from, so every window that could start before the end has moved in or been skipped during that
 item. This keeps every compare within the clock range.
 
+A qualified single brings one delayed window on average, and the windows due for an item move in while
+the item is in the window stage, one per cycle. On its own that gives about 0.75 items per cycle, because
+an item with two windows due takes two cycles and a cycle with none leaves the move unused. We therefore
+let the windows due for the next item move in ahead of it, when that item is a qualified single and the
+delayed buffer has free entries. A cycle in which the present item has no window due moves up to two of
+them, and the cycle of its last move one more, so the buffer opens up to two windows per cycle. An early
+window starts after the present single, so it never takes that single, and only a window of the present
+item goes through the join compares. It is never skipped, because a free entry means fewer open windows
+than entries at its start. It still counts in the delay line until its own item arrives, so a full delay
+line skips the same pushes as before. Nothing moves early while a marker is in the window stage or next
+in line. The delay line keeps its oldest entries in an eight-entry prefetch queue in front of a RAM that
+reads one word per cycle, which covers the runs of cycles with two moves.
+
+With every item a qualified single, the sorter takes 0.946 items per cycle under ``all`` and 0.938 under
+``highest`` (``make test``, the ``sorter`` test, 6,002 items in 6,343 and 6,401 cycles). An item that
+still has two or more windows due when it reaches the window stage takes a cycle for each of them.
+
 Pair records go through a record queue that sends one record per cycle to the DMA and never waits for
 it. Under all pairs a single can pair with every open prompt and delayed window at once, so we don't build
 its records when it arrives. The queue takes the arrival as one entry, holding the window entry flags of

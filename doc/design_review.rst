@@ -324,6 +324,7 @@ build. Each failing case is kept as a test.
        a sorter backlog of about 2,000 cycles, its FIFO was full for 87 cycles, and one single was lost
        as ``overflow``.
      - serious
-     - None yet. The sorter sustains about 0.75 items per cycle, and the stress scan needs more in its
-       bursts (known issue).
-     - ``stress_all_4ns_seed3`` (known-failing)
+     - Delayed windows due for the next item move in ahead of it, up to two per cycle, and the sorter
+       takes about 0.95 items per cycle with every item a qualified single. The sorter now refuses the
+       merge in 3,730 cycles of the run and no single is lost.
+     - ``stress_all_4ns_seed3``, ``sorter`` unit test (throughput)

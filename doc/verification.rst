@@ -137,17 +137,11 @@ whose ``lossless`` does not allow it. We checked every such run again with ``fra
 ``lossless`` removed where list-mode records were lost, and each passed except for the ``FRAMES_WRITTEN`` read and the cover point, so
 found plus lost records balance the pairs formed in all of them.
 
-The one other failure is kept as ``stress_all_4ns_seed3`` and is known-failing. It is
-``stress_all_4ns`` at ``CBD_SEED=3`` without knobs, at the rated 256 Mcps with every single qualified
-and every pair accepted. The sorter refuses the merge in 12,834 cycles of the run, about a quarter. A
-burst on link 16 in that backlog fills its FIFO, which is full for 140 cycles in frame 2 (the testbench
-and the frame counter agree), and two singles are dropped as ``overflow``. The test fails with 14
-differences, all in frame 2. Module 16 has ``overflow`` 2 and 140 FIFO-full ticks, and its paired,
-unpaired, qualified, prompt, delayed and multiples counts are one to four short. Modules 7, 11 and 29 each
-count one prompt fewer and modules 18 and 21 two delayeds fewer, the partners of the two lost singles.
-The list-mode records found plus those counted lost fall 7 short of the 6,892 pairs the model forms.
-The specification rates the large build at 256 Mcps but does not say under which settings no single may
-be lost, so we report it as a missed rate rather than a wrong count.
+The one other failure is kept as ``stress_all_4ns_seed3``. It is ``stress_all_4ns`` at ``CBD_SEED=3``
+without knobs, at the rated 256 Mcps with every single qualified and every pair accepted. In the sweep a
+burst on link 16 met a sorter backlog, its FIFO filled, and singles were dropped as ``overflow``. With
+the delayed windows that move in ahead of their item (architecture document, section Coincidence
+sorter), the sorter refuses the merge in 3,730 cycles of the run, no FIFO fills, and the test passes.
 
 Scenarios
 ---------
@@ -773,9 +767,10 @@ Every scenario runs on the small build unless marked large.
    * - ``stress_all_1ns``, ``_4ns``, ``_16ns`` (large)
      - Every single qualified and every pair accepted under all pairs. Outcomes are exact, so the merge
        and sorter lose nothing, and DMA losses are checked by conservation. ``stress_all_16ns`` writes
-       ``SILENT_TIMEOUT`` 1024 and asserts the decision latency at the rated load (known-failing)
-   * - ``stress_all_4ns_seed3`` (large, known-failing)
-     - ``stress_all_4ns`` at sweep seed 3, where a link FIFO overflows behind a sorter backlog
+       ``SILENT_TIMEOUT`` 1024 and asserts the decision latency at the rated load
+   * - ``stress_all_4ns_seed3`` (large)
+     - ``stress_all_4ns`` at sweep seed 3, where a burst on one link meets a sorter backlog and no single
+       may be lost
 
 Cover points
 ------------
@@ -895,33 +890,36 @@ place.
      - 27 cases pass
    * - The top-level scenarios and the model self-test of ``dv/tests.txt`` (``make test``, run as
        ``dv/run_tests.py -k``)
-     - 87 pass. ``stress_all_4ns_seed3`` (a link FIFO overflows behind a sorter backlog) and
-       ``stress_all_16ns`` (decision latency) are known-failing and fail exactly as listed
+     - 87 pass. ``stress_all_4ns_seed3`` and ``stress_all_16ns`` were known-failing in that run. On the
+       current sorter both pass when run alone with ``dv/run_tests.py -k``
    * - Silent ticks, the same runs
      - 3,550 counters decided to the tick and equal to the model. 12 counters of ``lateness_long`` are
        left open by frames that W opens after local time has entered them
    * - ``full_frames_large`` (``make full-frames``)
      - Passes: four frames (three closed by W and the truncated one), 778,369 singles counted, decision
        latency 880 cycles against the bound of 1201
+   * - Sorter throughput with every item a qualified single (``make test``, ``sorter``)
+     - 0.946 items per cycle under ``all`` and 0.938 under ``highest`` (6,002 items in 6,343 and 6,401
+       cycles), on the current sorter
    * - Decision latency of every single (``make test``, checker)
      - 735 to 770 cycles in ``poisson_basic_*``, 771 to 839 cycles in ``throughput_ref_*`` (858 in
-       ``throughput_ref_all_table``), bound 1201. 2,013 cycles in ``stress_all_16ns``, which misses it
+       ``throughput_ref_all_table``), bound 1201. On the current sorter, run alone, 842 cycles in
+       ``throughput_ref_all_table`` and 892 cycles in ``stress_all_16ns``
    * - Decision latency, singles the testbench asserts (``make test``)
      - Every single in ``poisson_basic_*`` and 99.8% to 100% of the singles in ``throughput_ref_*``, all
-       within the bound. In ``stress_all_16ns`` 25,439 of 26,173 singles (97.2%), of which 9,796 are
-       decided after the bound, the first a single of module 20 taken in cycle 21,629 and decided 1,215
-       cycles later. Elsewhere the singles under the premise, from none in ``overflow`` and the other
-       ``stress_all_*`` scenarios, whose links fall silent between words, to every single in the short
-       directed scenarios
+       within the bound. In ``stress_all_16ns`` 26,045 of 26,173 singles (99.5%), all within the bound
+       on the current sorter. Elsewhere the singles under the premise, from none in ``overflow`` and the
+       other ``stress_all_*`` scenarios, whose links fall silent between words, to every single in the
+       short directed scenarios
    * - Decision latency behind a sorter stall (``make test``, ``stress_all_16ns``)
-     - 25,436 singles, up to 2,013 cycles, or 1,425 cycles without the stall cycles. The sorter refuses
-       the merge in 12,821 cycles of the run
+     - 26,034 singles, up to 892 cycles, or 815 cycles without the stall cycles. The sorter refuses the
+       merge in 3,831 cycles of the run
    * - FIFO-full and sorter stall ticks against the testbench's own count (``dv/run_tests.py`` on every
        top-level scenario of ``make test``)
      - Equal in every frame of every scenario. Decided to the tick everywhere except some counters of
        ``dma_error_frame``, ``frame_ring_full`` and ``lateness_long``. ``overflow`` counts 3,720 FIFO-full
-       ticks, and ``dma_backpressure_50``, ``stress_all_4ns`` and ``throughput_ref_all`` count 2,520,
-       12,792 and 5,523 sorter stall ticks
+       ticks, and ``dma_backpressure_50`` counts 2,520 sorter stall ticks. On the current sorter, run alone,
+       ``stress_all_4ns`` and ``throughput_ref_all`` count 3,805 and 2,351
    * - ``reset_first_cycle``
      - 4 bursts outstanding at the forced reset
    * - DMA bursts, the 73 scenarios of the small build (``dv/run_tests.py``)
