@@ -262,11 +262,11 @@ window starts after the present single, so it never takes that single, and only 
 item goes through the join compares. It is never skipped, because a free entry means fewer open windows
 than entries at its start. It still counts in the delay line until its own item arrives, so a full delay
 line skips the same pushes as before. Nothing moves early while a marker is in the window stage or next
-in line. The delay line keeps its oldest entries in an eight-entry prefetch queue in front of a RAM that
-reads one word per cycle, which covers the runs of cycles with two moves.
+in line. The delay line keeps its oldest entries in a sixteen-entry prefetch queue in front of a RAM
+that reads one word per cycle, which covers the runs of cycles with two moves.
 
-With every item a qualified single, the sorter takes 0.946 items per cycle under ``all`` and 0.938 under
-``highest`` (``make test``, the ``sorter`` test, 6,002 items in 6,343 and 6,401 cycles). An item that
+With every item a qualified single, the sorter takes 0.962 items per cycle under both ``all`` and
+``highest`` (``make test``, the ``sorter`` test, 6,002 items in 6,237 and 6,240 cycles). An item that
 still has two or more windows due when it reaches the window stage takes a cycle for each of them.
 
 Pair records go through a record queue that sends one record per cycle to the DMA and never waits for

@@ -325,6 +325,6 @@ build. Each failing case is kept as a test.
        as ``overflow``.
      - serious
      - Delayed windows due for the next item move in ahead of it, up to two per cycle, and the sorter
-       takes about 0.95 items per cycle with every item a qualified single. The sorter now refuses the
-       merge in 3,730 cycles of the run and no single is lost.
+       takes about 0.96 items per cycle with every item a qualified single. The sorter now refuses the
+       merge in 3,716 cycles of the run and no single is lost.
      - ``stress_all_4ns_seed3``, ``sorter`` unit test (throughput)

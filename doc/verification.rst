@@ -141,7 +141,7 @@ The one other failure is kept as ``stress_all_4ns_seed3``. It is ``stress_all_4n
 without knobs, at the rated 256 Mcps with every single qualified and every pair accepted. In the sweep a
 burst on link 16 met a sorter backlog, its FIFO filled, and singles were dropped as ``overflow``. With
 the delayed windows that move in ahead of their item (architecture document, section Coincidence
-sorter), the sorter refuses the merge in 3,730 cycles of the run, no FIFO fills, and the test passes.
+sorter), the sorter refuses the merge in 3,716 cycles of the run, no FIFO fills, and the test passes.
 
 Scenarios
 ---------
@@ -899,8 +899,8 @@ place.
      - Passes: four frames (three closed by W and the truncated one), 778,369 singles counted, decision
        latency 880 cycles against the bound of 1201
    * - Sorter throughput with every item a qualified single (``make test``, ``sorter``)
-     - 0.946 items per cycle under ``all`` and 0.938 under ``highest`` (6,002 items in 6,343 and 6,401
-       cycles), on the current sorter
+     - 0.962 items per cycle under both ``all`` and ``highest`` (6,002 items in 6,237 and 6,240 cycles),
+       on the current sorter
    * - Decision latency of every single (``make test``, checker)
      - 735 to 770 cycles in ``poisson_basic_*``, 771 to 839 cycles in ``throughput_ref_*`` (858 in
        ``throughput_ref_all_table``), bound 1201. On the current sorter, run alone, 842 cycles in
@@ -913,13 +913,13 @@ place.
        short directed scenarios
    * - Decision latency behind a sorter stall (``make test``, ``stress_all_16ns``)
      - 26,034 singles, up to 892 cycles, or 815 cycles without the stall cycles. The sorter refuses the
-       merge in 3,831 cycles of the run
+       merge in 3,813 cycles of the run
    * - FIFO-full and sorter stall ticks against the testbench's own count (``dv/run_tests.py`` on every
        top-level scenario of ``make test``)
      - Equal in every frame of every scenario. Decided to the tick everywhere except some counters of
        ``dma_error_frame``, ``frame_ring_full`` and ``lateness_long``. ``overflow`` counts 3,720 FIFO-full
        ticks, and ``dma_backpressure_50`` counts 2,520 sorter stall ticks. On the current sorter, run alone,
-       ``stress_all_4ns`` and ``throughput_ref_all`` count 3,805 and 2,351
+       ``stress_all_4ns`` and ``throughput_ref_all`` count 3,778 and 2,351
    * - ``reset_first_cycle``
      - 4 bursts outstanding at the forced reset
    * - DMA bursts, the 73 scenarios of the small build (``dv/run_tests.py``)

@@ -1,5 +1,5 @@
 // Delay line of qualified singles waiting for their delayed windows. Entries live in a RAM
-// behind an eight-entry prefetch queue, so the two oldest entries are always in registers and
+// behind a sixteen-entry prefetch queue, so the two oldest entries are always in registers and
 // both can leave in one cycle. The RAM refills one entry per cycle, and the deep queue covers
 // the runs of cycles with two leaving. A push goes straight to the prefetch queue when the RAM
 // holds nothing older.
@@ -25,7 +25,7 @@ module cbd_sorter_delay_line
   localparam int ADDR_W = $clog2(DEPTH);
   localparam int LINE_COUNT_W = $clog2(DEPTH + 1);
   localparam int ENTRY_W = $bits(delayed_t);
-  localparam int PREFETCH = 8;
+  localparam int PREFETCH = 16;
   localparam int PREFETCH_W = $clog2(PREFETCH + 1);
 
   delayed_t [PREFETCH-1:0] prefetch_r;
