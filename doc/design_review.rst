@@ -246,7 +246,8 @@ Findings of the directed scenarios and the random sweep
 New top-level scenarios written from the specification alone, and a sweep of the random scenarios over new
 seeds and settings (see the verification document), found V1 to V6. V7 came from reading the held drop
 logic against the specification, V8 from the DMA burst checks, and V9 from the random sweep of the large
-build. Each failing case is kept as a test.
+build. V10 to V14 came from cases worked against the specification, and V15 from a seed sweep of
+``reset_one_cycle``. Each failing case is kept as a test.
 
 .. list-table::
    :header-rows: 1
@@ -328,3 +329,123 @@ build. Each failing case is kept as a test.
        takes about 0.96 items per cycle with every item a qualified single. The sorter now refuses the
        merge in 3,716 cycles of the run and no single is lost.
      - ``stress_all_4ns_seed3``, ``sorter`` unit test (throughput)
+   * - V10
+     - Every link stamps its words ahead of local time, so W passes a stop time that is not yet known.
+       Singles after the stop time kept their own outcome, and a frame closed at full length while local
+       time was still inside it, so a stop there made an empty frame the last one.
+     - serious
+     - The merge root never moves W to local time minus 6 ticks or beyond until the last frame is set.
+       The stop reaches the root's decisions 7 cycles after the stop cycle.
+     - ``stop_ahead_watermark``, ``stop_ahead_frame0``, ``merge`` unit test (hold phase, W behind local
+       time in every cycle)
+   * - V11
+     - An arm accepted against a registered copy of W three cycles old, while the root held W at
+       ``APPLY_TIME`` only from two cycles later. Singles released in between passed ``APPLY_TIME`` under
+       the old set although the arm was answered OKAY.
+     - serious
+     - The root decides the arm against the W it publishes, with W stopped while it decides, and the
+       register file answers the write from that decision, 5 cycles later than other writes.
+     - ``apply_near_watermark``, ``merge`` unit test (arms near W, far arms), ``ctrl`` unit test
+   * - V12
+     - After an apply that shortens ``WINDOW``, ended windows still held their entries behind an older open
+       window, so a single got ``window_full`` or ``delay_skip`` with free room by the specification.
+     - serious
+     - Windows close as soon as W passes them and free their entry. Outcomes wait in an outcome store of
+       twice ``WINDOW_DEPTH`` places in arrival order. The delayed buffer takes any entry that has closed
+       and no longer counts as open.
+     - ``apply_window_shrink``, ``apply_window_shrink_delayed``, ``window_full_store``, ``sorter`` unit test
+       (shorter window, outcome store, store edge)
+   * - V13
+     - A reset held low for one cycle: assertions that look back across the reset edge compared cleared
+       values with values from before it, and ``a_stop_time_held`` stopped the simulation.
+     - minor
+     - Every concurrent assertion that looks back one cycle across a reset has ``$past(i_rst_n)`` in its
+       antecedent.
+     - ``reset_one_cycle``
+   * - V14
+     - Dead ticks and drops of the first cycles of a run were filed against the view left by reset or by
+       the previous run, before the first view of the run was published, and counted in no frame.
+     - serious
+     - The sequencer publishes frames 0 to 2 of the first view in the cycle after the start, with B(1) and
+       B(2) added beside the serial bind.
+     - ``start_first_words``, ``ingress`` unit test (start view)
+   * - V15
+     - A silent link took a single in the last three cycles before the stop cycle. Its leaf saw the link
+       silent and stopping and ended its stream before the word reached the FIFO, so the single was
+       counted nowhere.
+     - serious
+     - A stopped ingress stays out of silence while any word is in its pipeline, FIFO or output queue.
+     - ``stop_last_singles``, ``reset_one_cycle_seed29``
+
+Review of the watermark hold, the arm at the root, the first view and the open-window buffers
+------------------------------------------------------------------------------------------------
+
+These four changes were reviewed by a reviewer who had only the requirements and the changed documents.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 30 22
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - H1
+     - Closes issued lowest entry first. In a backlog in which every arrival makes one window due, the
+       oldest due window can wait behind newer ones for as long as the backlog lasts, its outcome holds up
+       the outcome store, and the store fills with one ``WINDOW``.
+     - serious
+     - The windows of the four oldest undecided singles close first, then the lowest entry. In the
+       design the full store held arrivals back (stall ticks) rather than giving ``window_full``.
+     - ``sorter`` unit test (due backlog, Poisson backlog, store never full without a decrease),
+       ``window_full_backlog``
+   * - H2
+     - A single arriving just after a long window ends finds the store still full for the cycles of the
+       close pipeline and gets ``window_full`` although no window is open.
+     - serious
+     - None needed in the design: the arrival waits while a close is pending, 5 cycles in this case. The
+       specification now states that hold.
+     - ``sorter`` unit test (store edge, outcome store)
+   * - H3
+     - The delayed move rule gave no outcome when one entry has closed but still counts as open and another
+       has ended with its close in the pipeline.
+     - minor
+     - The design waits for the close. The architecture states the rule as built.
+     - ``sorter`` unit test (hazard: move behind a closed open entry)
+   * - H4
+     - Links that stamp ahead of local time keep their words longer behind the hold, which the FIFO budget
+       did not count. With a 500-tick lead and another link holding W a link overflows in about one case
+       in 40.
+     - serious
+     - The FIFO budget adds the lead plus 7 cycles, with worked figures. The design is unchanged.
+     - none (text only, known issue)
+   * - H5
+     - A start with ``FRAME_START`` far ahead of local time puts W above the hold point. Items keyed at or
+       below W had no stated rule.
+     - minor
+     - Items at or below W never wait for the hold. Only the moves of W wait while the hold point is below
+       W.
+     - ``far_start``, ``merge`` unit test (start 50 ms ahead)
+   * - H6
+     - An ``APPLY_TIME`` far ahead of W compared on 37-bit keys would read as below every head and stop W.
+     - minor
+     - ``APPLY_TIME`` and the frame boundaries are compared on 56 bits. The architecture says so.
+     - ``merge`` unit test (far arms)
+   * - H7
+     - The release bound cited a cycle count the architecture did not give, and the hold and the arm
+       freeze were not in the budget.
+     - minor
+     - The Budgets section gives the release counts, the hold and the 3-cycle freeze per arm.
+     - none (text only)
+   * - H8
+     - A reset during the 5-cycle wait of an ``ARM`` write left its response and the arm unstated.
+     - minor
+     - The specification states that a reset drops the arm and its response.
+     - none (text only)
+   * - H9
+     - With no link enabled at the start TREADY never rises, and the text opened frames 0 and 1 only on a
+       TREADY rise, against the busy tick rules.
+     - minor
+     - Frames 0 and 1 open in the cycle after the start takes effect, as the design does.
+     - none (text only)
