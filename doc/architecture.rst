@@ -293,8 +293,8 @@ line skips the same pushes as before. Nothing moves early while a marker is in t
 in line. The delay line keeps its oldest entries in a sixteen-entry prefetch queue in front of a RAM
 that reads one word per cycle, which covers the runs of cycles with two moves.
 
-With every item a qualified single, the sorter takes 0.962 items per cycle under both ``all`` and
-``highest`` (``make test``, the ``sorter`` test, 6,002 items in 6,237 and 6,240 cycles). An item that
+With every item a qualified single, the sorter takes 0.979 items per cycle under ``all`` and 0.972 under
+``highest`` (``make test``, the ``sorter`` test, 6,002 items in 6,131 and 6,176 cycles). An item that
 still has two or more windows due when it reaches the window stage takes a cycle for each of them.
 
 Pair records go through a record queue that sends one record per cycle to the DMA and never waits for

@@ -326,7 +326,7 @@ build. V10 to V14 came from cases worked against the specification, and V15 from
        as ``overflow``.
      - serious
      - Delayed windows due for the next item move in ahead of it, up to two per cycle, and the sorter
-       takes about 0.96 items per cycle with every item a qualified single. The sorter now refuses the
+       takes about 0.97 items per cycle with every item a qualified single. The sorter now refuses the
        merge in 3,716 cycles of the run and no single is lost.
      - ``stress_all_4ns_seed3``, ``sorter`` unit test (throughput)
    * - V10

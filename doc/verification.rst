@@ -997,8 +997,8 @@ place.
      - Passes: four frames (three closed by W and the truncated one), 778,369 singles counted, decision
        latency 880 cycles against the bound of 1201
    * - Sorter throughput with every item a qualified single (``make test``, ``sorter``)
-     - 0.962 items per cycle under both ``all`` and ``highest`` (6,002 items in 6,237 and 6,240 cycles),
-       on the current sorter
+     - 0.979 items per cycle under ``all`` and 0.972 under ``highest`` (6,002 items in 6,131 and 6,176
+       cycles)
    * - Decision latency of every single (``make test``, checker)
      - 735 to 770 cycles in ``poisson_basic_*``, 771 to 839 cycles in ``throughput_ref_*`` (858 in
        ``throughput_ref_all_table``), bound 1201. On the current sorter, run alone, 842 cycles in
