@@ -354,6 +354,50 @@ of this revision, which neither whole build has yet:
 The sorter's worst path still starts at ``w_item_r[168]`` and lost 74 ps to the new latch select in
 front of the windows.
 
+The units changed by the local-time hold of W, the arm decided at the merge root, the first frame view
+of a run and the open-window buffers with the early delayed moves were synthesized alone once more
+(``make synth SYNTH_RUNS="sorter:cbd_sorter:large merge:cbd_merge:large ctrl:cbd_ctrl:large
+acct:cbd_acct:large ingress:cbd_link_ingress:large"``). These rows are the current RTL:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 46 12 14 14
+
+   * - Run
+     - Change
+     - Cells
+     - Worst slack (ps)
+     - Worst path ends at
+   * - sorter
+     - windows free their entry at close, outcomes wait in an outcome store in arrival order, the
+       closes of the four oldest undecided singles go first, and delayed windows move in ahead of
+       their item, up to two per cycle
+     - 268,369
+     - 364.4
+     - ``u_records.r1_prompt_r[43]`` (from ``w_item_r[55]``)
+   * - merge
+     - W held 6 ticks behind local time, arms taken or refused at the root
+     - 222,685
+     - 603.2 (1,133.9 register to register)
+     - ``o_item_ready[1]`` (from ``i_start``)
+   * - acct
+     - frames 0 to 2 of the first view added beside the serial bind
+     - 145,144
+     - 941.7 (1,392.9 register to register)
+     - ``u_sequencer.stop_time_r[35]`` (from ``i_stop``)
+   * - ctrl
+     - the arm check moved to the merge root
+     - 27,239
+     - 1,063.2 (1,520.0 register to register)
+     - ``u_regs.o_time_set[35]`` (from ``i_dma_idle``)
+   * - ingress
+     - a stopped link stays out of silence while a word is on its way
+     - 10,757
+     - 773.5
+     - ``o_tready`` (from ``i_enable``)
+
+Neither whole build was run on this RTL, and no layout.
+
 Reading the figures
 -------------------
 
