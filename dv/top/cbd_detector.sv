@@ -66,14 +66,7 @@ module cbd_detector
 
   // Local time as the scenario expects it
   function automatic longint local_time(longint at);
-    longint since = 0;
-    longint base = 0;
-    foreach (timebase_cycle[index]) begin
-      if (timebase_cycle[index] > at) break;
-      since = timebase_cycle[index];
-      base = timebase_tick[index];
-    end
-    return base + at - since;
+    return timebase_local_time(at, timebase_cycle, timebase_tick);
   endfunction
 
   // xorshift64* seeded through splitmix64

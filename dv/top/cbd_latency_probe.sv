@@ -118,14 +118,7 @@ module cbd_latency_probe
   longint          timebase_tick           [        $];
 
   function automatic longint local_time(longint at);
-    longint since = 0;
-    longint base = 0;
-    foreach (timebase_cycle[index]) begin
-      if (timebase_cycle[index] > at) break;
-      since = timebase_cycle[index];
-      base  = timebase_tick[index];
-    end
-    return base + at - since;
+    return cbd_stimulus_pkg::timebase_local_time(at, timebase_cycle, timebase_tick);
   endfunction
 
   function automatic void note_write(logic [15:0] address, logic [31:0] data);

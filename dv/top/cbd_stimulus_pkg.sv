@@ -43,6 +43,18 @@ package cbd_stimulus_pkg;
     longint quiet_last[$];
   endclass
 
+  // Local time of a cycle from the time base loads (cycle, tick) the scenario gives
+  function automatic longint timebase_local_time(longint at, longint cycles[$], longint ticks[$]);
+    longint since = 0;
+    longint base = 0;
+    foreach (cycles[index]) begin
+      if (cycles[index] > at) break;
+      since = cycles[index];
+      base = ticks[index];
+    end
+    return base + at - since;
+  endfunction
+
   // A run can hold millions of word lines, so tokens stay as positions in the line and numbers
   // are read in place.
   class cbd_stimulus;
@@ -364,14 +376,7 @@ package cbd_stimulus_pkg;
 
     // Local time as the scenario expects it
     function longint local_time(longint at);
-      longint since = 0;
-      longint base = 0;
-      foreach (timebase_cycle[index]) begin
-        if (timebase_cycle[index] > at) break;
-        since = timebase_cycle[index];
-        base = timebase_tick[index];
-      end
-      return base + at - since;
+      return timebase_local_time(at, timebase_cycle, timebase_tick);
     endfunction
 
     // #@ busy_exact asks for the busy tick spans to be compared to the tick, which only the
