@@ -984,15 +984,11 @@ place.
      - Result
    * - ``dv/model/test_model.py``
      - 31 cases pass
-   * - The top-level scenarios and the model self-test of ``dv/tests.txt`` (``make test``, run as
-       ``dv/run_tests.py -k``)
-     - 87 pass. ``stress_all_4ns_seed3`` and ``stress_all_16ns`` were known-failing in that run. On the
-       current sorter both pass when run alone with ``dv/run_tests.py -k``
-   * - Silent ticks, the same runs
+   * - The tests of ``dv/tests.txt`` (``make test`` in ``.ci/run``, and again under ``make coverage``)
+     - 124 pass, none known-failing, with 33 tests on the large build and 109 counted on the small
+   * - Silent ticks, the top-level scenarios
      - 3,550 counters decided to the tick and equal to the model. 12 counters of ``lateness_long`` are
        left open by frames that W opens after local time has entered them
-   * - The tests of ``dv/tests.txt`` (``make test``, and again under ``make coverage``)
-     - 111 pass. ``stress_all_4ns_seed3`` is known-failing (a link FIFO overflows behind a sorter backlog)
    * - ``full_frames_large`` (``make full-frames``)
      - Passes: four frames (three closed by W and the truncated one), 778,369 singles counted, decision
        latency 880 cycles against the bound of 1201
@@ -1000,13 +996,12 @@ place.
      - 0.979 items per cycle under ``all`` and 0.972 under ``highest`` (6,002 items in 6,131 and 6,176
        cycles)
    * - Decision latency of every single (``make test``, checker)
-     - 735 to 770 cycles in ``poisson_basic_*``, 771 to 839 cycles in ``throughput_ref_*`` (858 in
-       ``throughput_ref_all_table``), bound 1201. On the current sorter, run alone, 842 cycles in
-       ``throughput_ref_all_table`` and 892 cycles in ``stress_all_16ns``
+     - 733 to 770 cycles in ``poisson_basic_*``, 766 to 835 cycles in ``throughput_ref_*`` (842 in
+       ``throughput_ref_all_table``) and 892 cycles in ``stress_all_16ns``, bound 1201
    * - Decision latency, singles the testbench asserts (``make test``)
      - Every single in ``poisson_basic_*`` and 99.8% to 100% of the singles in ``throughput_ref_*``, all
-       within the bound. In ``stress_all_16ns`` 26,045 of 26,173 singles (99.5%), all within the bound
-       on the current sorter. Elsewhere the singles under the premise, from none in ``overflow`` and the
+       within the bound. In ``stress_all_16ns`` 26,045 of 26,173 singles (99.5%), all within the bound.
+       Elsewhere the singles under the premise, from none in ``overflow`` and the
        other ``stress_all_*`` scenarios, whose links fall silent between words, to every single in the
        short directed scenarios
    * - Decision latency behind a sorter stall (``make test``, ``stress_all_16ns``)
@@ -1016,8 +1011,8 @@ place.
        top-level scenario of ``make test``)
      - Equal in every frame of every scenario. Decided to the tick everywhere except some counters of
        ``dma_error_frame``, ``frame_ring_full`` and ``lateness_long``. ``overflow`` counts 3,720 FIFO-full
-       ticks, and ``dma_backpressure_50`` counts 2,520 sorter stall ticks. On the current sorter, run alone,
-       ``stress_all_4ns`` and ``throughput_ref_all`` count 3,778 and 2,351
+       ticks, and ``dma_backpressure_50``, ``stress_all_4ns`` and ``throughput_ref_all`` count 1,158, 3,778
+       and 2,351 sorter stall ticks
    * - ``reset_first_cycle``
      - 4 bursts outstanding at the forced reset
    * - DMA bursts, the 73 scenarios of the small build (``dv/run_tests.py``)
@@ -1108,20 +1103,19 @@ Measured by ``make coverage``. The per-file figures are in the target's output.
      - Branches
      - Lowest files (lines, branches)
    * - large
-     - 24
-     - 2858 of 2933 (97.4%)
-     - 792 of 814 (97.3%)
-     - ``cbd_acct_sequencer`` 90.0%, 85.9%, ``cbd_acct_timebase`` 87.5% of lines
+     - 33
+     - 3189 of 3267 (97.6%)
+     - 906 of 930 (97.4%)
+     - ``cbd_acct_sequencer`` 90.5%, 86.2%, ``cbd_acct_timebase`` 87.5% of lines
    * - small
-     - 55
-     - 2887 of 2933 (98.4%)
-     - 801 of 814 (98.4%)
-     - ``cbd_ctrl_regs`` 93.8% of lines, ``cbd_acct_sequencer`` 98.1%, 95.7%
+     - 109
+     - 3222 of 3267 (98.6%)
+     - 918 of 930 (98.7%)
+     - ``cbd_ctrl_regs`` 94.0% of lines, ``cbd_ctrl_modes`` 94.9%, 95.8%
 
-All 18 cover points are hit. ``formal_sim`` and ``formal_sim_seed6`` are known-failing and leave no counts,
-and ``cbd_ram_macros`` is not counted because no build uses the macro RAMs. The large build is lower in
-the accountant because only the throughput and stress scenarios run on it, and none of them applies
-settings, arms or stops in the middle of a frame.
+All 18 cover points are hit, and ``cbd_ram_macros`` is not counted because no build uses the macro
+RAMs. The large build is lower in the accountant because only the throughput and stress scenarios run on
+it, and none of them applies settings, arms or stops in the middle of a frame.
 
 Mutants
 -------

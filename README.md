@@ -96,30 +96,33 @@ Figures are in cycles from simulation unless a unit is given. Each names the tar
 
 | Figure | Target | Result |
 |---|---|---|
-| Decision latency of every single, 8 links at 8 Mcps, bound `LATENESS` + `DELAY` + 64 = 1201 | `make test` (`poisson_basic_*`) | 735 to 770 cycles |
-| Decision latency of every single, 32 links, reference scan | `make test` (`throughput_ref_*`) | 771 to 839 cycles (858 under `all` with every pair accepted) |
+| Decision latency of every single, 8 links at 8 Mcps, bound `LATENESS` + `DELAY` + 64 = 1201 | `make test` (`poisson_basic_*`) | 733 to 770 cycles |
+| Decision latency of every single, 32 links, reference scan | `make test` (`throughput_ref_*`) | 766 to 835 cycles (842 under `all` with every pair accepted) |
+| Decision latency at the rated 256 Mcps, every single qualified and every pair accepted, bound 1201 | `make test` (`stress_all_16ns`) | 892 cycles (26,045 of 26,173 singles asserted), 3,813 sorter stall ticks |
+| Stress scan, 32 links at 8 Mcps, windows of 1, 4 and 16 ns | `make test` (`stress_all_*`) | no single lost in the merge or sorter, records beyond the bus counted exactly |
 | Decision latency, 1 ms frames at 8 Mcps on all 32 links of the large build, 4 frames | `make full-frames` | 880 cycles, 778,369 singles counted |
 | Reference scan, 32 links, every policy, memory ready and stalling 10% | `make test` (`throughput_ref_*`) | no single or record lost |
 | Reference load under `all` with every pair accepted | `make test` (`throughput_ref_all_table`) | no single or record lost |
-| Busy ticks (silent, DMA stall, ASIC dead) per frame against the model | `make test` | exact in every scenario |
+| Busy ticks (silent, DMA stall, ASIC dead) per frame against the model | `make test` | to the tick in every scenario (3,550 silent counters), except 12 silent counters of `lateness_long` checked within a range (known issue 13) |
 | FIFO-full and sorter stall ticks per frame against the testbench's own per-cycle count | `make test` | equal in every frame of every top-level scenario, to the tick in `overflow` (3,720), `dma_backpressure_50`, `stress_all_4ns`, `throughput_ref_all` |
 | DMA list-mode throughput into a memory that accepts every beat | `make test` (`dma`) | 1.00 records per cycle |
 | Decay factor relative error against float64, 0 to 32 half-lives | `make test` (`decay`) | below 2^-23.17 |
-| Sorter throughput with every item a qualified single | `make test` (`sorter`) | about 0.75 items per cycle |
-| Line and branch coverage, large build | `make coverage` | 97.5% of lines, 97.3% of branches, all 18 cover points hit |
-| Line and branch coverage, small build | `make coverage` | 98.5% of lines, 98.6% of branches, all 18 cover points hit |
-| Conservation, 4 links, 4-entry window (chain, sorter, merge, ingress) | `make formal` | bounded, depths 15, 14, 17, 16 |
+| Sorter throughput with every item a qualified single | `make test` (`sorter`) | 0.979 items per cycle (`all`), 0.972 (`highest`) |
+| Line and branch coverage, large build | `make coverage` | 97.6% of lines, 97.4% of branches, all 18 cover points hit |
+| Line and branch coverage, small build | `make coverage` | 98.6% of lines, 98.7% of branches, all 18 cover points hit |
+| Conservation, 4 links, 4-entry window (chain, sorter, merge, ingress) | `make formal` | bounded, depths 15, 15, 17, 16 |
 | Ingress and merge never lose or duplicate a single, 4 links | `make formal` (`ingress_mark`, `mark`) | proved by induction, any trace length |
-| Merge in key order, nothing lost or doubled, released within 18 cycles once W passes, 4 links | `make formal` | bounded, depth 20, 16-bit time base, far-ahead limit 2^6 units |
+| Merge in key order, nothing lost or doubled, 4 links | `make formal` (`order`, `count`) | bounded, depth 20, 16-bit time base, far-ahead limit 2^6 units |
+| Merge release, 4 links: a single taken behind W is decided within 18 cycles once W passes it, one taken at or ahead of W before W passes it | `make formal` (`release`, `release_ahead`, reached in `release_reach`) | bounded: `release` depth 24, checked in steps 20 to 23; `release_ahead` depth 15, checked in step 14 |
 | No pair both prompt and delayed, 4 links, 4-entry window | `make formal` | bounded, depth 18 |
 | Mutants | `make mutants` | 25 killed, 2 proved equivalent, 2 waived, 1 known survivor (M018), 1 retired (M024) |
-| Conservation in simulation, every outcome within 128 cycles of W passing | `make test` (`formal_sim*`) | longest wait 61 cycles (`formal_sim`) |
-| Random sweep of the small-build scenarios and the conservation simulation, outside CI | `CBD_SEED`/`CBD_KNOBS` sweep in `doc/verification.rst` | 708 runs, 3 distinct failures, all now tests |
-| Random sweep of the large-build scenarios (`stress_all_*`, `throughput_ref_*`), outside CI | `CBD_SEED`/`CBD_KNOBS` sweep in `doc/verification.rst` | 597 runs, one failure at the scenarios' own settings (`stress_all_4ns_seed3`, known) |
-| Murphi models, 15 configurations | `make model` | pass in 16 minutes on one thread, up to 7,171,213 states |
-| Worst setup slack after synthesis, slow corner, 450 MHz, every unit of the large build alone | `make synth` | +126 ps (frame_stats) to +1,087 ps; on the current RTL sorter +414.9 ps, ingress +773.6 ps, dma +847.2 ps |
-| Whole large build after synthesis, unit tops kept apart, slow corner, 450 MHz | `make synth` (`top_large`) | 1,237,870 cells, 72 macros, 172,091 um^2, worst slack +423.4 ps |
-| Whole small build after synthesis, unit tops kept apart, slow corner, 450 MHz | `make synth` (`top_small`) | 539,930 cells, 12 macros, 75,216 um^2, worst slack +505.9 ps |
+| Conservation in simulation, every outcome within 128 cycles of W passing | `make test` (`formal_sim*`) | longest wait 66 cycles (`formal_sim`), 68 over the seven runs |
+| Random sweep of the small-build scenarios and the conservation simulation, outside CI | `CBD_SEED`/`CBD_KNOBS` sweep in `doc/verification.rst` | 708 runs on the RTL before this round, 3 distinct failures, all now tests |
+| Random sweep of the large-build scenarios (`stress_all_*`, `throughput_ref_*`), outside CI | `CBD_SEED`/`CBD_KNOBS` sweep in `doc/verification.rst` | 597 runs on the RTL before this round, one failure at the scenarios' own settings (`stress_all_4ns_seed3`, which now passes) |
+| Murphi models, 15 configurations, without the hold of W behind local time | `make model` | pass in 16 minutes on one thread, up to 7,171,213 states (not rerun this round) |
+| Worst setup slack after synthesis, slow corner, 450 MHz, every unit of the large build alone | `make synth` | +126 ps (frame_stats) to +1,087 ps; on the current RTL sorter +364.4 ps (268,369 cells), ingress +773.5 ps, merge +603.2 ps, acct +941.7 ps, ctrl +1,063.2 ps, dma +847.2 ps |
+| Whole large build after synthesis, unit tops kept apart, slow corner, 450 MHz | `make synth` (`top_large`) | 1,237,870 cells, 72 macros, 172,091 um^2, worst slack +423.4 ps, on older RTL (known issue 19) |
+| Whole small build after synthesis, unit tops kept apart, slow corner, 450 MHz | `make synth` (`top_small`) | 539,930 cells, 12 macros, 75,216 um^2, worst slack +505.9 ps, on older RTL (known issue 19) |
 | Ingress layout (large build), after extraction, 9,027 cells | `make pnr` | passes: routed, no DRC violation, setup +709.5 ps (WC) and +802.5 ps (BC), hold +59.2 ps (WC) and +10.6 ps (BC), on the ingress before the held drops |
 | Decay, ctrl and dma layouts (large build) | `make pnr` | not passed, see known issues |
 | Gate-level `regs_strobe` on the small build netlist, from X | `make gate` (`--only reset`) | passes, 3,012 cycles, every control output known from the first edge out of reset |
@@ -132,35 +135,40 @@ Each line is a missed target, a failing check, a weakness or a feature not yet b
 1. Each link holds up to 4 drops stamped ahead of local time until local time passes them, so a stop counts
    the ones at or after the stop time as `range` in the last frame (`stop_ahead_drops`, `ingress`). A drop
    that finds the 4 held is counted at once and keeps its own outcome even if the stop then falls before
-   its stamp. Removing that needs a stall of up to 2^24 ticks or a larger store. Such drops, and dead
-   ticks filed in the frame after the last frame, are refiled one drop per cycle at a stop, so many of
-   them lengthen the stop. A link that takes a single or heartbeat in every cycle gives up one port cycle
-   (TREADY low) for each held drop that falls due (`busy_held_drops`), although the architecture promised
-   that a detector is never stalled. Only a link far beyond its rated rate sees this.
-2. At the rated 256 Mcps with every single qualified and every pair accepted, `stress_all_4ns_seed3`
-   (a sweep seed, known-failing) has a burst on link 16 meet a sorter backlog of about 2,000 cycles. Its
-   FIFO is full for 87 cycles and one single is lost as `overflow`, where the architecture asks the merge
-   and sorter to lose no single in the stress scan. The cause is the sorter rate of item 3.
-3. The sorter sustains about 0.75 items per cycle when every item is a qualified single with uniform gaps
-   (about 0.67 with Poisson gaps), because the window stage moves one delayed window per cycle. The
-   reference scan (0.57 per cycle) is met, but the sorter refuses the merge often. A delayed move waits one
-   cycle when its oldest entry may still be open or no entry is free. The `sorter` throughput cases are
-   unchanged by it (6,002 items in 7,964 and 7,975 cycles), and its cost in bursts that fill the delayed
-   buffer was not measured.
-4. After an apply that shortens `WINDOW`, a delayed window can end before one opened ahead of it. A move
-   into the delayed buffer looks only at its oldest entry, so a window can be skipped although another
-   entry has ended, where the specification counts only open windows. No test covers this.
-5. The release bound holds only with no link silent, every link that is not lagging within `LATENESS`,
-   and the sorter ready. Outside the `latency` scenarios the testbench therefore asserts it on few singles
-   (none in `overflow` or `stress_all_*`, whose detectors vary their lag by up to 896 ticks and so go
-   silent between words at the `SILENT_TIMEOUT` reset value of 256). In `poisson_basic_*` and
-   `throughput_ref_*`, which set `SILENT_TIMEOUT` to 1024, it asserts 99.8% to 100%, stalled singles
-   included. The `stress_all_*` scenarios now measure no latency at all, also not behind a sorter stall.
-   Ingress drops and late singles are counted but not timed.
+   its stamp, or an arm then moves B(k+2) across it (found by reading, not tested). Removing that needs a
+   stall of up to 2^24 ticks or a larger store. Such drops, and dead ticks filed in the frame after the
+   last frame, are refiled one drop per cycle at a stop, so many of them lengthen the stop. A link that
+   takes a single or heartbeat in every cycle gives up one port cycle (TREADY low) for each held drop that
+   falls due (`busy_held_drops`), although the architecture promised that a detector is never stalled.
+   Only a link far beyond its rated rate sees this.
+2. Words stamped ahead of local time wait in their link until local time has passed them by more than 6
+   ticks, because W is held behind local time. A lead of A ticks adds up to A + 7 cycles to the FIFO
+   budget, so with another link holding W a 500-tick lead at the rated load overflows a link in about one
+   case in 40 (worked in the specification, not simulated). A late single queued in the merge root behind
+   a single stamped ahead of local time is counted only once local time passes that single.
+3. The sorter takes 0.979 items per cycle under `all` and 0.972 under `highest` when every item is a
+   qualified single (`sorter` throughput cases, 6,002 items in 6,131 and 6,176 cycles), short of one per
+   cycle. Windows due for the next item move in ahead of it, up to two per cycle, but an item that still
+   has two or more delayed windows due when it reaches the window stage takes a cycle for each. At the
+   rated load it refuses the merge in 3,813 cycles of `stress_all_16ns`, where no single is lost or
+   decided late.
+4. The closes of the four oldest undecided singles go ahead of the lowest entry, so the outcome store does
+   not fill with one `WINDOW`. The `sorter` unit test shows the starvation this avoids (`due_backlog`,
+   `poisson_backlog`), but the top-level `window_full_backlog` gives the same stall ticks with and without
+   that rule, so no top-level check tells them apart.
+5. The release bound is asserted only on singles whose premise holds: no link silent and every link that
+   is not lagging within `LATENESS`. `overflow`, `stress_all_1ns`, `stress_all_4ns` and
+   `stress_all_4ns_seed3` measure no latency, because their detectors vary their lag by up to 896 ticks
+   and so go silent between words at the `SILENT_TIMEOUT` reset value of 256. `stress_all_16ns`,
+   `poisson_basic_*` and `throughput_ref_*` set `SILENT_TIMEOUT` to 1024 and assert 99.5% to 100% of
+   their singles, stalled ones included. Ingress drops and late singles are counted but not timed. For a
+   single stamped ahead of local time the bound counts from the cycle local time reaches its stamp, but the
+   latency probe counts from its arrival at the port (no scenario sends such singles with latency
+   asserted).
 6. Under `all`, a window close is still held while an arrival naming its entry is being admitted, or while
    the previous single of the same entry still has pairs in the partner store. How often this delays
    outcomes at the top level is not measured. The conservation simulation waits 128 cycles after W passes
-   and saw at most 61 (67 with a full queue in the sorter unit harness).
+   and saw at most 68.
 7. The record queue (64 entries in four banks of 16) and the partner store are flops, so
    `cbd_sorter_records` at the large size has about 19,100 flops against 6,700 before the partner store.
    The held drops add about 274 flops per link, 48 of them copies of local time that every link keeps.
@@ -171,14 +179,20 @@ Each line is a missed target, a failing check, a weakness or a feature not yet b
 8. The decay factor assumes the frame start within 2^48 ticks (7.2 days) of `T_REF`, so 0 to 32
    half-lives holds only for half-lives up to 5.4 h.
 9. Two properties are proved for traces of any length, by induction: no single is lost or duplicated in
-    the ingress (`ingress_mark`) or in the merge (`mark`). Neither proof shows that a single leaves at
-    all. Every other proof is bounded (depths in the formal proofs document), and no check reaches a
-    drained state (`ingress_drain_reach` only covers one). The sorter `pairs` induction gave no answer in
-    10 minutes and the merge `order` induction step fails without more window lemmas. The merge proofs
-    run on a 16-bit time base (`CBD_NARROW_TIME` in `rtl/cbd_pkg.sv`), so at 56 bits the merge is only
-    simulated, and the far-single assertion `a_far_single_after_stop` is off in them. The older
-    `ifndef SYNTHESIS` assertions of the modules are checked by simulation only, because the proof front
-    end defines `SYNTHESIS`.
+   the ingress (`ingress_mark`) or in the merge (`mark`). Neither proof shows that a single leaves at
+   all. Every other proof is bounded (depths in the formal proofs document), and no check reaches a
+   drained state (`ingress_drain_reach` only covers one). The merge release checks are made only in
+   steps 20 to 23 (`release`) and step 14 (`release_ahead`), on singles taken just after the start, with
+   no silent link, arm or stop, so no proof covers a merge whose queues have filled, or a late single held
+   behind a head that the local-time hold keeps. The sorter `pairs` induction gave no answer in 10 minutes
+   and the merge `order` induction step fails without more window lemmas. The merge proofs run on a
+   16-bit time base (`CBD_NARROW_TIME` in `rtl/cbd_pkg.sv`), so at 56 bits the merge is only simulated,
+   and the far-single assertion `a_far_single_after_stop` is off in them. The older `ifndef SYNTHESIS`
+   assertions of the modules are checked by simulation only, because the proof front end defines
+   `SYNTHESIS`. The stand-in ingress of the merge proofs never stays silent while a word is on its way, so
+   no proof covers the stop of a silent link that has just taken a word (`stop_last_singles` does in
+   simulation). The ingress wrapper of the conservation simulation matches drops to dropped singles by
+   frame, with the oldest as the fallback for `range`, which is a best guess rather than an exact model.
 10. Mutants: M018 (the apply marker one decision late) survives. No rule of the specification bounds it,
     and `dv/mutants/prove.py` shows it is not equivalent at the merge root, so it is listed as known in
     `dv/mutants/waivers.tsv` and does not fail `make mutants`. M031 (era step sign in `cbd_sorter_qual`)
@@ -186,10 +200,12 @@ Each line is a missed target, a failing check, a weakness or a feature not yet b
     result at the block's ports. M019 and M030 are proved equivalent with Yosys (`equiv_struct`,
     `equiv_simple`, `equiv_induct`), not eqy, which did not finish on these modules. M005 and M027 are
     waived.
-11. The Murphi pipeline model has a one-stage leaf and root instead of the RTL's leaf queue and compare
-    stages and the root's queues and output FIFO, so its release bound (6) and hold bound (7) hold for that
-    pipeline only. Its lagging leaf waits for an empty FIFO before it offers the silent bound, while the
-    RTL offers it once the leaf is empty (stated in the specification, driven by the merge unit test).
+11. The Murphi models have neither the hold of W behind local time nor the arm decided at the root, and
+    `make model` was not run after those changes. The pipeline model has a one-stage leaf and root instead
+    of the RTL's leaf queue and compare stages and the root's queues and output FIFO, so its release bound
+    (6) and hold bound (7) hold for that pipeline only. Its lagging leaf waits for an empty FIFO before it
+    offers the silent bound, while the RTL offers it once the leaf is empty (stated in the specification,
+    driven by the merge unit test).
 12. The DMA burst checks see when a record starts to wait only at the ports of the DMA unit, and rest on
     the reading of the issue rule given in the verification document. Bursts whose records match
     ambiguously, or whose wait spans a `FLUSH_TIMEOUT` write or a bus error, are not timed. `o_irq` is
@@ -199,41 +215,47 @@ Each line is a missed target, a failing check, a weakness or a feature not yet b
     how far the published W trails a silent link's bound, so a single that a reviving link takes between
     `LATENESS` and `LATENESS` + 64 ticks behind local time may be late or not, and `link_reenable_gaps`
     keeps its held words out of that band. No register places a stop, so `stop_on_boundary` steps the
-    stop write across a frame boundary in 21 runs, and the model takes the stop time from the first cycle
-    with TREADY low seen at the link ports.
-13. The random sweep of the large-build scenarios (597 runs of `stress_all_*` and `throughput_ref_*`)
-    found one failure with the scenarios' own settings (item 2). Under knobs they can fail checks that
-    hold only at their own settings (a cover point, frame records lost at 37% to 50% memory stalls,
-    `lossless` at windows over 760 ticks).
-14. The fakeram and fakeregfile macros have one library (0.7 V, 25 C), so macro timing is not checked at
+    stop write across a frame boundary in 21 runs. An arm that rebinds the next frame with W close to its
+    `APPLY_TIME` is not tested, and a `SILENT_TIMEOUT` write during a run is not modelled as the
+    specification times it (the model takes the value at the reference cycle, the specification the value
+    of the cycle before).
+13. Busy ticks: 12 silent tick counters of `lateness_long` are checked within a range, not to the tick,
+    because W opens their frames after local time has entered them and no port shows when. Every other
+    silent, DMA stall and ASIC dead tick counter is decided to the tick. FIFO-full and sorter stall ticks
+    are compared with the testbench's per-cycle count, to the tick in the scenarios named in the measured
+    results only.
+14. The random sweeps (708 small-build and 597 large-build runs) ran on the RTL before this round's
+    changes. Under knobs the large-build scenarios can fail checks that hold only at their own settings
+    (a cover point, frame records lost at 37% to 50% memory stalls, `lossless` at windows over 760 ticks).
+15. The fakeram and fakeregfile macros have one library (0.7 V, 25 C), so macro timing is not checked at
     either corner's own conditions.
-15. The gate-level runs used the small-build netlist of the RTL with the held ingress drops and the
+16. The gate-level runs used the small-build netlist of the RTL with the held ingress drops and the
     sorter's window fixes, before the sorter's delayed-window flags, the ingress port stall for held
-    drops and the DMA arrival stamps. Verilator simulates the netlist as the Liberty functions of its
-    cells, which were proved equal to the Verilog models for the 61 combinational cell types but not for
-    the flop. The singles run needs 6.6 GB, measures neither latency nor coverage, and checks FIFO-full
-    ticks against zero because the shell ties the FIFO probes off. Icarus runs register accesses only
-    (1.6 cycles per second).
-16. `.ci/run` on a clean clone took 61 minutes on a machine shared with two layouts (coverage 21 minutes
-    with lint, elab and formal beside it, mutants 13, tests 27), over the half-hour aim and within the
-    two-hour limit. `make formal` alone took 21 minutes there, over its 15-minute aim. In that run the
-    test step lost 10 unit tests to the 900 s build time-out, the same tests having passed in its coverage
-    step. The build time-out is now 1800 s. The run before, on an idle machine, took 35 minutes.
-17. Layout: only the ingress passes `make pnr` (routed, no DRC violation, no negative setup or hold slack
+    drops, the DMA arrival stamps and every change of this round. Verilator simulates the netlist as the
+    Liberty functions of its cells, which were proved equal to the Verilog models for the 61 combinational
+    cell types but not for the flop. The singles run needs 6.6 GB, measures neither latency nor coverage,
+    and checks FIFO-full ticks against zero because the shell ties the FIFO probes off. Icarus runs
+    register accesses only (1.6 cycles per second).
+17. `.ci/run` on a clean clone with an empty HOME took 24 minutes on a machine shared with one synthesis
+    run (coverage 8 minutes with lint, elab and formal beside it, formal 11, mutants 8, tests 8), within
+    the half-hour aim. It ran one commit before the last change to the testbench, whose tests were then
+    run again alone (see the verification document). Earlier runs under two layouts took up to 61
+    minutes, and `make formal` alone 21.
+18. Layout: only the ingress passes `make pnr` (routed, no DRC violation, no negative setup or hold slack
     at WC and BC), and that layout is of the ingress before the held drops and before the port clock of
     the SDC. The port clock (a virtual clock 120 ps late, as a neighbour on the same tree) made hold
     repair converge: the dma needed 3,077 buffers instead of failing after 7,011, and ctrl 712 instead of
     3,205. With it, the dma and ctrl (large) passed the clock tree and global routing with hold met at
     both corners (dma setup +534.1 ps and hold +22.4 ps, ctrl +525.2 ps and +25.5 ps), but neither had
     finished detailed routing. The dma's first routing pass ended with 6,419 violations after 91 minutes
-    at 11.5 GB, and ctrl had 2,002 at 70% of its first pass after 64 minutes, when both were stopped. One latency cannot follow
-    a tree at both corners, so the dma still spends about 1,700 buffers on input hold; a per-corner launch
-    from a flop of the tree (`set_input_delay -reference_pin`) was checked in OpenSTA but not laid out.
-    Earlier, decay failed five times in detailed routing (best: 7,923 violations after the first pass)
-    and frame_stats (reduced) once. The reduced merge, acct and sorter were not laid out, and `make pnr`
-    has not run as a whole. Best figures are in the synthesis document.
-18. Both whole builds were synthesized on the RTL before the sorter's delayed-window flags, the ingress
-    port stall and the DMA arrival stamps (small +505.9 ps, large +423.4 ps, the worst path of each in
-    the sorter). Those three units were synthesized alone on the current RTL (sorter +414.9 ps, ingress
-    +773.6 ps, dma +847.2 ps), the whole builds were not. The unit runs of merge and acct are older
-    still, and the merge has gained only assertions since.
+    at 11.5 GB, and ctrl had 2,002 at 70% of its first pass after 64 minutes, when both were stopped. One
+    latency cannot follow a tree at both corners, so the dma still spends about 1,700 buffers on input
+    hold. A per-corner launch from a flop of the tree (`set_input_delay -reference_pin`) was checked in
+    OpenSTA but not laid out. Earlier, decay failed five times in detailed routing (best: 7,923 violations
+    after the first pass) and frame_stats (reduced) once. The reduced merge, acct and sorter were not laid
+    out, `make pnr` has not run as a whole, and no layout ran on the RTL of this round. Best figures are in
+    the synthesis document.
+19. Both whole builds were synthesized on older RTL (small +505.9 ps, large +423.4 ps, the worst path of
+    each in the sorter). The units changed this round were synthesized alone on the current RTL: sorter
+    +364.4 ps (268,369 cells), ingress +773.5 ps, merge +603.2 ps, acct +941.7 ps and ctrl +1,063.2 ps.
+    The whole builds were not, and neither was the dma, which did not change.
