@@ -99,7 +99,7 @@ Figures are in cycles from simulation unless a unit is given. Each names the tar
 | Decision latency of every single, 8 links at 8 Mcps, bound `LATENESS` + `DELAY` + 64 = 1201 | `make test` (`poisson_basic_*`) | 733 to 770 cycles |
 | Decision latency of every single, 32 links, reference scan | `make test` (`throughput_ref_*`) | 766 to 835 cycles (842 under `all` with every pair accepted) |
 | Decision latency at the rated 256 Mcps, every single qualified and every pair accepted, bound 1201 | `make test` (`stress_all_16ns`) | 892 cycles (26,045 of 26,173 singles asserted), 3,813 sorter stall ticks |
-| Stress scan, 32 links at 8 Mcps, windows of 1, 4 and 16 ns | `make test` (`stress_all_*`) | no single lost in the merge or sorter, records beyond the bus counted exactly |
+| Stress scan under `all`, every single qualified and every pair accepted, 32 links at 8 Mcps, windows of 1, 4 and 16 ns | `make test` (`stress_all_*`) | no single lost in the merge or sorter, records beyond the bus counted exactly |
 | Decision latency, 1 ms frames at 8 Mcps on all 32 links of the large build, 4 frames | `make full-frames` | 880 cycles, 778,369 singles counted |
 | Reference scan, 32 links, every policy, memory ready and stalling 10% | `make test` (`throughput_ref_*`) | no single or record lost |
 | Reference load under `all` with every pair accepted | `make test` (`throughput_ref_all_table`) | no single or record lost |
@@ -125,8 +125,8 @@ Figures are in cycles from simulation unless a unit is given. Each names the tar
 | Whole small build after synthesis, unit tops kept apart, slow corner, 450 MHz | `make synth` (`top_small`) | 539,930 cells, 12 macros, 75,216 um^2, worst slack +505.9 ps, on older RTL (known issue 19) |
 | Ingress layout (large build), after extraction, 9,027 cells | `make pnr` | passes: routed, no DRC violation, setup +709.5 ps (WC) and +802.5 ps (BC), hold +59.2 ps (WC) and +10.6 ps (BC), on the ingress before the held drops |
 | Decay, ctrl and dma layouts (large build) | `make pnr` | not passed, see known issues |
-| Gate-level `regs_strobe` on the small build netlist, from X | `make gate` (`--only reset`) | passes, 3,012 cycles, every control output known from the first edge out of reset |
-| Gate-level `gate_singles` on the small build netlist (539,918 cells) in Verilator, flattened to the Liberty functions of the cells | `make gate` (`--only singles`) | passes, 24,040 cycles, 386 singles, 21 list-mode records and one frame against the model |
+| Gate-level `regs_strobe` on the small build netlist, from X | `make gate` (`--only reset`) | passes, 3,012 cycles, every control output known from the first edge out of reset, on older RTL (known issue 16) |
+| Gate-level `gate_singles` on the small build netlist (539,918 cells) in Verilator, flattened to the Liberty functions of the cells | `make gate` (`--only singles`) | passes, 24,040 cycles, 386 singles, 21 list-mode records and one frame against the model, on older RTL (known issue 16) |
 
 ## Known issues
 
