@@ -117,9 +117,9 @@ Figures are in cycles from simulation unless a unit is given. Each names the tar
 | No pair both prompt and delayed, 4 links, 4-entry window | `make formal` | bounded, depth 18 |
 | Mutants | `make mutants` | 25 killed, 2 proved equivalent, 2 waived, 1 known survivor (M018), 1 retired (M024) |
 | Conservation in simulation, every outcome within 128 cycles of W passing | `make test` (`formal_sim*`) | longest wait 66 cycles (`formal_sim`), 68 over the seven runs |
-| Random sweep of the small-build scenarios and the conservation simulation, outside CI | `CBD_SEED`/`CBD_KNOBS` sweep in `doc/verification.rst` | 708 runs on the RTL before this round, 3 distinct failures, all now tests |
-| Random sweep of the large-build scenarios (`stress_all_*`, `throughput_ref_*`), outside CI | `CBD_SEED`/`CBD_KNOBS` sweep in `doc/verification.rst` | 597 runs on the RTL before this round, one failure at the scenarios' own settings (`stress_all_4ns_seed3`, which now passes) |
-| Murphi models, 15 configurations, without the hold of W behind local time | `make model` | pass in 16 minutes on one thread, up to 7,171,213 states (not rerun this round) |
+| Random sweep of the small-build scenarios and the conservation simulation, outside CI | `CBD_SEED`/`CBD_KNOBS` sweep in `doc/verification.rst` | 708 runs on the RTL before the local-time hold of W, 3 distinct failures, all now tests |
+| Random sweep of the large-build scenarios (`stress_all_*`, `throughput_ref_*`), outside CI | `CBD_SEED`/`CBD_KNOBS` sweep in `doc/verification.rst` | 597 runs on the RTL before the local-time hold of W, one failure at the scenarios' own settings (`stress_all_4ns_seed3`, which now passes) |
+| Murphi models, 15 configurations, without the hold of W behind local time | `make model` | pass in 16 minutes on one thread, up to 7,171,213 states (not rerun since the hold) |
 | Worst setup slack after synthesis, slow corner, 450 MHz, every unit of the large build alone | `make synth` | +126 ps (frame_stats) to +1,087 ps; on the current RTL sorter +364.4 ps (268,369 cells), ingress +773.5 ps, merge +603.2 ps, acct +941.7 ps, ctrl +1,063.2 ps, dma +847.2 ps |
 | Whole large build after synthesis, unit tops kept apart, slow corner, 450 MHz | `make synth` (`top_large`) | 1,237,870 cells, 72 macros, 172,091 um^2, worst slack +423.4 ps, on older RTL (known issue 19) |
 | Whole small build after synthesis, unit tops kept apart, slow corner, 450 MHz | `make synth` (`top_small`) | 539,930 cells, 12 macros, 75,216 um^2, worst slack +505.9 ps, on older RTL (known issue 19) |
@@ -224,16 +224,17 @@ Each line is a missed target, a failing check, a weakness or a feature not yet b
     silent, DMA stall and ASIC dead tick counter is decided to the tick. FIFO-full and sorter stall ticks
     are compared with the testbench's per-cycle count, to the tick in the scenarios named in the measured
     results only.
-14. The random sweeps (708 small-build and 597 large-build runs) ran on the RTL before this round's
-    changes. Under knobs the large-build scenarios can fail checks that hold only at their own settings
-    (a cover point, frame records lost at 37% to 50% memory stalls, `lossless` at windows over 760 ticks).
+14. The random sweeps (708 small-build and 597 large-build runs) ran on the RTL before the local-time
+    hold of W, the arm at the root, the first frame view and the open-window buffers. Under knobs the
+    large-build scenarios can fail checks that hold only at their own settings (a cover point, frame
+    records lost at 37% to 50% memory stalls, `lossless` at windows over 760 ticks).
 15. The fakeram and fakeregfile macros have one library (0.7 V, 25 C), so macro timing is not checked at
     either corner's own conditions.
 16. The gate-level runs used the small-build netlist of the RTL with the held ingress drops and the
     sorter's window fixes, before the sorter's delayed-window flags, the ingress port stall for held
-    drops, the DMA arrival stamps and every change of this round. Verilator simulates the netlist as the
-    Liberty functions of its cells, which were proved equal to the Verilog models for the 61 combinational
-    cell types but not for the flop. The singles run needs 6.6 GB, measures neither latency nor coverage,
+    drops, the DMA arrival stamps and every later change. Verilator simulates the netlist as the Liberty
+    functions of its cells, which were proved equal to the Verilog models for the 61 combinational cell
+    types but not for the flop. The singles run needs 6.6 GB, measures neither latency nor coverage,
     and checks FIFO-full ticks against zero because the shell ties the FIFO probes off. Icarus runs
     register accesses only (1.6 cycles per second).
 17. `.ci/run` on a clean clone with an empty HOME took 24 minutes on a machine shared with one synthesis
@@ -253,9 +254,9 @@ Each line is a missed target, a failing check, a weakness or a feature not yet b
     hold. A per-corner launch from a flop of the tree (`set_input_delay -reference_pin`) was checked in
     OpenSTA but not laid out. Earlier, decay failed five times in detailed routing (best: 7,923 violations
     after the first pass) and frame_stats (reduced) once. The reduced merge, acct and sorter were not laid
-    out, `make pnr` has not run as a whole, and no layout ran on the RTL of this round. Best figures are in
+    out, `make pnr` has not run as a whole, and no layout ran on the current RTL. Best figures are in
     the synthesis document.
 19. Both whole builds were synthesized on older RTL (small +505.9 ps, large +423.4 ps, the worst path of
-    each in the sorter). The units changed this round were synthesized alone on the current RTL: sorter
+    each in the sorter). The units changed since were synthesized alone on the current RTL: sorter
     +364.4 ps (268,369 cells), ingress +773.5 ps, merge +603.2 ps, acct +941.7 ps and ctrl +1,063.2 ps.
     The whole builds were not, and neither was the dma, which did not change.
