@@ -238,10 +238,10 @@ Each line is a missed target, a failing check, a weakness or a feature not yet b
     and checks FIFO-full ticks against zero because the shell ties the FIFO probes off. Icarus runs
     register accesses only (1.6 cycles per second).
 17. `.ci/run` on a clean clone with an empty HOME took 24 minutes on a machine shared with one synthesis
-    run (coverage 8 minutes with lint, elab and formal beside it, formal 11, mutants 8, tests 8), within
-    the half-hour aim. It ran one commit before the last change to the testbench, and `make test` on a
-    clean clone after that change passed all 124 tests in 6 minutes. Earlier runs under two layouts took up to 61
-    minutes, and `make formal` alone 21.
+    run (coverage 8 minutes with lint, elab and formal beside it, formal 11, then mutants 8 and tests 5),
+    within the half-hour aim. It ran one commit before the last change to the testbench, and `make test`
+    on a clean clone after that change passed all 124 tests in 6 minutes. Earlier runs under two layouts
+    took up to 61 minutes, and `make formal` alone 21.
 18. Layout: only the ingress passes `make pnr` (routed, no DRC violation, no negative setup or hold slack
     at WC and BC), and that layout is of the ingress before the held drops and before the port clock of
     the SDC. The port clock (a virtual clock 120 ps late, as a neighbour on the same tree) made hold
