@@ -357,7 +357,8 @@ front of the windows.
 The units changed by the local-time hold of W, the arm decided at the merge root, the first frame view
 of a run and the open-window buffers with the early delayed moves were synthesized alone once more
 (``make synth SYNTH_RUNS="sorter:cbd_sorter:large merge:cbd_merge:large ctrl:cbd_ctrl:large
-acct:cbd_acct:large ingress:cbd_link_ingress:large"``). These rows are the current RTL:
+acct:cbd_acct:large ingress:cbd_link_ingress:large top_small:cbd_top:small"``). These rows are the
+current RTL:
 
 .. list-table::
    :header-rows: 1
@@ -395,8 +396,13 @@ acct:cbd_acct:large ingress:cbd_link_ingress:large"``). These rows are the curre
      - 10,757
      - 773.5
      - ``o_tready`` (from ``i_enable``)
+   * - top_small
+     - the small build with all of the above
+     - 575,527 (12 macros, 79,823 um^2)
+     - 434.7
+     - ``u_sorter.u_records.r1_prompt_r[21]`` (from ``u_sorter.w_item_r[168]``)
 
-Neither whole build was run on this RTL, and no layout.
+The small build took 12 minutes on an otherwise idle machine. No layout ran on this RTL.
 
 Reading the figures
 -------------------

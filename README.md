@@ -122,7 +122,7 @@ Figures are in cycles from simulation unless a unit is given. Each names the tar
 | Murphi models, 15 configurations, without the hold of W behind local time | `make model` | pass in 16 minutes on one thread, up to 7,171,213 states (not rerun since the hold) |
 | Worst setup slack after synthesis, slow corner, 450 MHz, every unit of the large build alone | `make synth` | +126 ps (frame_stats) to +1,087 ps; on the current RTL sorter +364.4 ps (268,369 cells), ingress +773.5 ps, merge +603.2 ps, acct +941.7 ps, ctrl +1,063.2 ps, dma +847.2 ps |
 | Whole large build after synthesis, unit tops kept apart, slow corner, 450 MHz | `make synth` (`top_large`) | 1,237,870 cells, 72 macros, 172,091 um^2, worst slack +423.4 ps, on older RTL (known issue 19) |
-| Whole small build after synthesis, unit tops kept apart, slow corner, 450 MHz | `make synth` (`top_small`) | 539,930 cells, 12 macros, 75,216 um^2, worst slack +505.9 ps, on older RTL (known issue 19) |
+| Whole small build after synthesis, unit tops kept apart, slow corner, 450 MHz | `make synth` (`top_small`) | 575,527 cells, 12 macros, 79,823 um^2, worst slack +434.7 ps |
 | Ingress layout (large build), after extraction, 9,027 cells | `make pnr` | passes: routed, no DRC violation, setup +709.5 ps (WC) and +802.5 ps (BC), hold +59.2 ps (WC) and +10.6 ps (BC), on the ingress before the held drops |
 | Decay, ctrl and dma layouts (large build) | `make pnr` | not passed, see known issues |
 | Gate-level `regs_strobe` on the small build netlist, from X | `make gate` (`--only reset`) | passes, 3,012 cycles, every control output known from the first edge out of reset, on older RTL (known issue 16) |
@@ -256,7 +256,6 @@ Each line is a missed target, a failing check, a weakness or a feature not yet b
     after the first pass) and frame_stats (reduced) once. The reduced merge, acct and sorter were not laid
     out, `make pnr` has not run as a whole, and no layout ran on the current RTL. Best figures are in
     the synthesis document.
-19. Both whole builds were synthesized on older RTL (small +505.9 ps, large +423.4 ps, the worst path of
-    each in the sorter). The units changed since were synthesized alone on the current RTL: sorter
+19. The large build was synthesized whole on older RTL only (+423.4 ps, the worst path in the sorter).
+    On the current RTL the small build (+434.7 ps) and the changed units alone were synthesized: sorter
     +364.4 ps (268,369 cells), ingress +773.5 ps, merge +603.2 ps, acct +941.7 ps and ctrl +1,063.2 ps.
-    The whole builds were not, and neither was the dma, which did not change.
