@@ -85,7 +85,7 @@ tree from the coverage run. The other targets run outside CI.
 | `make pnr-check` | Reads the reports of finished layouts again | no |
 | `make gate` | On the synthesized small build: `regs_strobe` in Icarus from X, then the singles scenario `dv/gate/gate_singles.scn` in Verilator on the netlist flattened into the gates of the platform's Liberty functions | no |
 
-The large build has about 1.19 million cells after synthesis and the small one about 526,000, so layout
+The large build has about 1.24 million cells after synthesis and the small one about 576,000, so layout
 is done unit by unit: ingress, decay, ctrl and dma at the large build, and merge, acct, frame_stats and
 sorter at a reduced size (4 links, 4-entry window, 16-entry delay line), all from `syn/config.mk` and
 `syn/constraint.sdc`.
