@@ -357,8 +357,8 @@ front of the windows.
 The units changed by the local-time hold of W, the arm decided at the merge root, the first frame view
 of a run and the open-window buffers with the early delayed moves were synthesized alone once more
 (``make synth SYNTH_RUNS="sorter:cbd_sorter:large merge:cbd_merge:large ctrl:cbd_ctrl:large
-acct:cbd_acct:large ingress:cbd_link_ingress:large top_small:cbd_top:small"``). These rows are the
-current RTL:
+acct:cbd_acct:large ingress:cbd_link_ingress:large top_small:cbd_top:small top_large:cbd_top:large"``).
+These rows are the current RTL:
 
 .. list-table::
    :header-rows: 1
@@ -401,8 +401,15 @@ current RTL:
      - 575,527 (12 macros, 79,823 um^2)
      - 434.7
      - ``u_sorter.u_records.r1_prompt_r[21]`` (from ``u_sorter.w_item_r[168]``)
+   * - top_large
+     - the large build with all of the above
+     - 1,276,363 (72 macros, 177,399 um^2)
+     - 345.4
+     - ``u_sorter.u_records.r1_delayed_r[89]`` (from ``u_sorter.w_item_r[56]``)
 
-The small build took 12 minutes on an otherwise idle machine. No layout ran on this RTL.
+The small build took 12 minutes and the large one 29, one after the other on an otherwise idle machine.
+Both worst paths stay in the sorter, from its item register into the first stage of the record queue.
+No layout ran on this RTL.
 
 Reading the figures
 -------------------

@@ -85,7 +85,7 @@ tree from the coverage run. The other targets run outside CI.
 | `make pnr-check` | Reads the reports of finished layouts again | no |
 | `make gate` | On the synthesized small build: `regs_strobe` in Icarus from X, then the singles scenario `dv/gate/gate_singles.scn` in Verilator on the netlist flattened into the gates of the platform's Liberty functions | no |
 
-The large build has about 1.24 million cells after synthesis and the small one about 576,000, so layout
+The large build has about 1.28 million cells after synthesis and the small one about 576,000, so layout
 is done unit by unit: ingress, decay, ctrl and dma at the large build, and merge, acct, frame_stats and
 sorter at a reduced size (4 links, 4-entry window, 16-entry delay line), all from `syn/config.mk` and
 `syn/constraint.sdc`.
@@ -121,7 +121,7 @@ Figures are in cycles from simulation unless a unit is given. Each names the tar
 | Random sweep of the large-build scenarios (`stress_all_*`, `throughput_ref_*`), outside CI | `CBD_SEED`/`CBD_KNOBS` sweep in `doc/verification.rst` | 597 runs on the RTL before the local-time hold of W, one failure at the scenarios' own settings (`stress_all_4ns_seed3`, which now passes) |
 | Murphi models, 15 configurations, without the hold of W behind local time | `make model` | pass in 16 minutes on one thread, up to 7,171,213 states (not rerun since the hold) |
 | Worst setup slack after synthesis, slow corner, 450 MHz, every unit of the large build alone | `make synth` | +126 ps (frame_stats) to +1,087 ps; on the current RTL sorter +364.4 ps (268,369 cells), ingress +773.5 ps, merge +603.2 ps, acct +941.7 ps, ctrl +1,063.2 ps, dma +847.2 ps |
-| Whole large build after synthesis, unit tops kept apart, slow corner, 450 MHz | `make synth` (`top_large`) | 1,237,870 cells, 72 macros, 172,091 um^2, worst slack +423.4 ps, on older RTL (known issue 19) |
+| Whole large build after synthesis, unit tops kept apart, slow corner, 450 MHz | `make synth` (`top_large`) | 1,276,363 cells, 72 macros, 177,399 um^2, worst slack +345.4 ps |
 | Whole small build after synthesis, unit tops kept apart, slow corner, 450 MHz | `make synth` (`top_small`) | 575,527 cells, 12 macros, 79,823 um^2, worst slack +434.7 ps |
 | Ingress layout (large build), after extraction, 9,027 cells | `make pnr` | passes: routed, no DRC violation, setup +709.5 ps (WC) and +802.5 ps (BC), hold +59.2 ps (WC) and +10.6 ps (BC), on the ingress before the held drops |
 | Decay, ctrl and dma layouts (large build) | `make pnr` | not passed, see known issues |
@@ -256,6 +256,6 @@ Each line is a missed target, a failing check, a weakness or a feature not yet b
     after the first pass) and frame_stats (reduced) once. The reduced merge, acct and sorter were not laid
     out, `make pnr` has not run as a whole, and no layout ran on the current RTL. Best figures are in
     the synthesis document.
-19. The large build was synthesized whole on older RTL only (+423.4 ps, the worst path in the sorter).
-    On the current RTL the small build (+434.7 ps) and the changed units alone were synthesized: sorter
-    +364.4 ps (268,369 cells), ingress +773.5 ps, merge +603.2 ps, acct +941.7 ps and ctrl +1,063.2 ps.
+19. Both whole builds meet 450 MHz at the slow corner after synthesis on the current RTL (small +434.7 ps,
+    large +345.4 ps, the worst path of each in the sorter), but the margin is timing before placement
+    and routing, and the sorter, merge and acct have never been laid out at full size.
