@@ -197,30 +197,30 @@ module cbd_sorter_window
   index_t                                   spill_index;
   logic                                     spill;
 
-  // A slot is free once its window has closed and no later delayed window can still overlap it
-  assign vacant = ~live_r & ~counted_r;
-
-  always_comb begin
-    tail = '0;
+  // Lowest set bit, 0 when none is set
+  function automatic index_t lowest_set(logic [DEPTH-1:0] bits);
+    lowest_set = '0;
     for (int entry = DEPTH - 1; entry >= 0; entry--) begin
-      if (vacant[entry]) begin
-        tail = index_t'(entry);
+      if (bits[entry]) begin
+        lowest_set = index_t'(entry);
       end
     end
+  endfunction
+
+  // A slot is free once its window has closed and no later delayed window can still overlap it
+  assign vacant = ~live_r & ~counted_r;
+  assign tail   = lowest_set(vacant);
+
+  always_comb begin
     tail_onehot       = '0;
     tail_onehot[tail] = 1'b1;
   end
 
   assign vacant_after = vacant & ~tail_onehot;
   assign two_vacant   = |vacant_after;
+  assign second_tail  = lowest_set(vacant_after);
 
   always_comb begin
-    second_tail = '0;
-    for (int entry = DEPTH - 1; entry >= 0; entry--) begin
-      if (vacant_after[entry]) begin
-        second_tail = index_t'(entry);
-      end
-    end
     for (int entry = 0; entry < DEPTH; entry++) begin
       first_here[entry]  = opening && index_t'(entry) == tail;
       second_here[entry] = i_second && index_t'(entry) == second_tail;
@@ -287,32 +287,19 @@ module cbd_sorter_window
   // Entry contents
   always_ff @(posedge i_clk) begin
     for (int entry = 0; entry < DEPTH; entry++) begin
-      if (first_here[entry]) begin
-        member_r[entry]     <= i_open_member;
-        start_r[entry]      <= i_open_start;
-        era_r[entry]        <= i_open_era;
-        window_r[entry]     <= i_open_window;
+      // A second window never takes the joining single, which comes before its start
+      if (first_here[entry] || second_here[entry]) begin
+        member_r[entry]     <= second_here[entry] ? i_second_entry.member : i_open_member;
+        start_r[entry]      <= second_here[entry] ? i_second_entry.start : i_open_start;
+        era_r[entry]        <= second_here[entry] ? i_second_entry.era : i_open_era;
+        window_r[entry]     <= second_here[entry] ? i_second_entry.window : i_open_window;
         policy_r[entry]     <= i_open_policy;
-        seen_r[entry]       <= (i_join && new_candidate) ? SEEN_ONE : SEEN_NONE;
+        seen_r[entry]       <= (first_here[entry] && i_join && new_candidate) ? SEEN_ONE :
+                                                                                SEEN_NONE;
         best_r[entry]       <= new_joiner;
         best_index_r[entry] <= outcome_tail;
         best_entry_r[entry] <= 1'b0;
-        pair_count_r[entry] <= (i_join && new_pair) ? STAT_COUNT_W'(1) : '0;
-        mask_r[entry]       <= '0;
-        own_r[entry]        <= outcome_tail;
-        paired_r[entry]     <= 1'b0;
-        geometry_r[entry]   <= 1'b0;
-      end else if (second_here[entry]) begin
-        member_r[entry]     <= i_second_entry.member;
-        start_r[entry]      <= i_second_entry.start;
-        era_r[entry]        <= i_second_entry.era;
-        window_r[entry]     <= i_second_entry.window;
-        policy_r[entry]     <= i_open_policy;
-        seen_r[entry]       <= SEEN_NONE;
-        best_r[entry]       <= new_joiner;
-        best_index_r[entry] <= outcome_tail;
-        best_entry_r[entry] <= 1'b0;
-        pair_count_r[entry] <= '0;
+        pair_count_r[entry] <= (first_here[entry] && i_join && new_pair) ? STAT_COUNT_W'(1) : '0;
         mask_r[entry]       <= '0;
         own_r[entry]        <= outcome_tail;
         paired_r[entry]     <= 1'b0;
@@ -416,13 +403,9 @@ module cbd_sorter_window
       issued_r <= '0;
     end else begin
       for (int entry = 0; entry < DEPTH; entry++) begin
-        if (first_here[entry]) begin
+        if (first_here[entry] || second_here[entry]) begin
           live_r[entry]   <= 1'b1;
-          due_r[entry]    <= i_open_due;
-          issued_r[entry] <= 1'b0;
-        end else if (second_here[entry]) begin
-          live_r[entry]   <= 1'b1;
-          due_r[entry]    <= i_second_due;
+          due_r[entry]    <= second_here[entry] ? i_second_due : i_open_due;
           issued_r[entry] <= 1'b0;
         end else begin
           if (k2_valid_r && index_t'(entry) == k2_index_r) begin
@@ -482,19 +465,9 @@ module cbd_sorter_window
     end
   end
 
-  always_comb begin
-    lowest_index = '0;
-    near_index   = '0;
-    for (int entry = DEPTH - 1; entry >= 0; entry--) begin
-      if (closable[entry]) begin
-        lowest_index = index_t'(entry);
-      end
-      if (near_closable[entry]) begin
-        near_index = index_t'(entry);
-      end
-    end
-    issue_index = (|near_closable) ? near_index : lowest_index;
-  end
+  assign lowest_index = lowest_set(closable);
+  assign near_index   = lowest_set(near_closable);
+  assign issue_index  = (|near_closable) ? near_index : lowest_index;
 
   assign issue = |closable;
 
@@ -589,13 +562,9 @@ module cbd_sorter_window
     for (int entry = 0; entry < DEPTH; entry++) begin
       saturated[entry] = live_r[entry] && !due_r[entry] && (pair_count_r[entry] == PAIR_COUNT_MAX);
     end
-    spill_index = '0;
-    for (int entry = DEPTH - 1; entry >= 0; entry--) begin
-      if (saturated[entry]) begin
-        spill_index = index_t'(entry);
-      end
-    end
   end
+
+  assign spill_index = lowest_set(saturated);
 
   assign spill       = (|saturated) && !k2_flush;
   assign o_saturated = |saturated;
