@@ -452,7 +452,9 @@ Records
 
 Under ``all``, a pair is formed as soon as its later single arrives, so one arrival forms all of its prompt
 and delayed pairs in the same cycle. Under ``discard`` and ``highest``, the pair is formed when the window is
-resolved. The sorter sends one pair record per cycle towards the list-mode ring and never waits for the host.
+resolved. Windows are resolved in no set order once W has passed them, so records formed at closes need not
+follow the order of their window ends. The sorter sends one pair record per cycle towards the list-mode ring
+and never waits for the host.
 
 Pairs formed at arrival wait in the sorter's record queue, which arrivals may fill up to 58 pairs (the arrival
 limit). In every cycle in which the queue holds a pair, one pair leaves it. The pairs of one arrival are then
