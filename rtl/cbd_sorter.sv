@@ -319,11 +319,9 @@ module cbd_sorter
   // Delay line
   always_comb begin
     for (int position = 0; position < 2; position++) begin
-      clock_t reach;
-      reach = clock_since(probe_clock, head[position].start);
       head_due[position] = head_valid[position] &&
-                           ((head[position].era != probe_era) ||
-                            (!reach[CLOCK_W-1] && (!probe_strict || reach != '0)));
+                           start_reached(probe_clock, probe_era, head[position].start,
+                                         head[position].era, probe_strict);
     end
   end
 
@@ -417,10 +415,9 @@ module cbd_sorter
 
   always_comb begin
     for (int position = 0; position < 2; position++) begin
-      clock_t reach;
-      reach = clock_since(c_item.clock_single, head[position].start);
       next_due[position] = head_valid[position] &&
-                           ((head[position].era != c_item.era_single) || !reach[CLOCK_W-1]);
+                           start_reached(c_item.clock_single, c_item.era_single,
+                                         head[position].start, head[position].era, 1'b0);
     end
   end
 

@@ -96,6 +96,14 @@ package cbd_sorter_pkg;
     return (now_era != start_era) || (!distance[CLOCK_W-1] && distance > CLOCK_W'(window));
   endfunction
 
+  // A delayed window is due for a time at or after its start, or only after it when strict
+  function automatic logic start_reached(clock_t now, era_t now_era, clock_t start, era_t start_era,
+                                         logic strict);
+    clock_t distance;
+    distance = clock_since(now, start);
+    return (now_era != start_era) || (!distance[CLOCK_W-1] && (!strict || distance != '0));
+  endfunction
+
   // For a time that never lies before the start, so the whole clock range counts forwards
   function automatic logic past_end(clock_t now, era_t now_era, clock_t start, era_t start_era,
                                     logic [WINDOW_W-1:0] window);
