@@ -2,6 +2,7 @@
 """Read the reports of one layout and fail unless it is routed, clean and meets timing."""
 
 import json
+import math
 import re
 import sys
 from pathlib import Path
@@ -10,6 +11,9 @@ STAGES = ["1_synth", "2_1_floorplan", "3_3_place_gp", "3_5_place_dp", "4_1_cts",
           "5_2_route", "6_report"]
 CORNERS = ["WC", "BC"]
 CORNER_LINE = re.compile(r"corner (\w+) (setup|hold)_slack_ps (-?[0-9.]+) from (\S+) to (\S+)$")
+CLOCK_LINE = re.compile(r"clock (\S+) period_ps ([0-9.]+)$")
+CHECK_LINE = re.compile(r"constraint_check (clean|faulty)$")
+CLOCK_PERIOD_PS = 2222.0  # 450 MHz
 
 
 def metrics(logs, stage):
@@ -66,19 +70,37 @@ def main():
     if not corner_report.exists():
         problems.append("no 6_corners.rpt")
     else:
+        periods = {}
+        constraint_check = None
         for line in corner_report.read_text().splitlines():
-            found = CORNER_LINE.match(line.strip())
-            if not found:
+            line = line.strip()
+            if found := CORNER_LINE.match(line):
+                slack[(found.group(1), found.group(2))] = float(found.group(3))
+            elif found := CLOCK_LINE.match(line):
+                periods[found.group(1)] = float(found.group(2))
+            elif found := CHECK_LINE.match(line):
+                constraint_check = found.group(1)
+            else:
                 problems.append(f"unparsed line in 6_corners.rpt: {line}")
-                continue
-            slack[(found.group(1), found.group(2))] = float(found.group(3))
+        # The layout must have been timed at the specified clock, with every path constrained
+        if "core_clock" not in periods:
+            problems.append("no core_clock period in 6_corners.rpt")
+        for clock, period in periods.items():
+            if period > CLOCK_PERIOD_PS:
+                problems.append(f"clock {clock} period {period} ps is longer than {CLOCK_PERIOD_PS}")
+        if constraint_check is None:
+            problems.append("no constraint check in 6_corners.rpt")
+        elif constraint_check != "clean":
+            problems.append("the constraint check found unconstrained or unclocked points, "
+                            "see 6_check_setup.rpt")
     for corner in CORNERS:
         for check in ("setup", "hold"):
             value = slack.get((corner, check))
             if value is None:
                 problems.append(f"no {check} slack at {corner}")
-            elif value < 0:
-                problems.append(f"{check} slack {value} ps at {corner}")
+            # A printed -0.000 is a negative slack, so the sign decides, not the rounded value
+            elif math.copysign(1.0, value) < 0:
+                problems.append(f"{check} slack {value:.3f} ps at {corner}")
 
     cells = final.get("finish__design__instance__count__stdcell")
     macros = final.get("finish__design__instance__count__macros")
@@ -86,8 +108,11 @@ def main():
     util = final.get("finish__design__instance__utilization")
     if None in (cells, macros, area, util):
         problems.append("no cell count, area or utilization in the final metrics")
-    figures = ", ".join(f"{corner} setup {slack.get((corner, 'setup'))} hold "
-                        f"{slack.get((corner, 'hold'))}" for corner in CORNERS)
+    def shown(value):
+        return "none" if value is None else f"{value:.3f}"
+
+    figures = ", ".join(f"{corner} setup {shown(slack.get((corner, 'setup')))} hold "
+                        f"{shown(slack.get((corner, 'hold')))}" for corner in CORNERS)
     summary = (f"{run} cells {cells} macros {macros} area_um2 {area} utilization {util} "
                f"drc {drc_errors} slack_ps {figures}")
     (work / "pnr_summary.txt").write_text(summary + "\n")

@@ -21,4 +21,11 @@ make -C "$FLOW_HOME" DESIGN_CONFIG="$root/syn/config.mk" WORK_HOME="$work" DESIG
   status=$?
 echo "$run $top $build flow exit $status after $((SECONDS / 60)) minutes, log in $work/flow.log"
 
-"$root/syn/check_pnr.py" "$work" "$run"
+# The reports are read either way, for their figures, but a flow that stopped with an error fails.
+check=0
+"$root/syn/check_pnr.py" "$work" "$run" || check=$?
+if [ "$status" -ne 0 ]; then
+  echo "FAIL $run: the flow exited with status $status"
+  exit 1
+fi
+exit "$check"
