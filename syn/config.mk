@@ -89,6 +89,13 @@ export MACRO_PLACE_HALO = 2 2
 
 # Hold repair aims 20 ps past zero. With no margin, routing left ingress 7.7 ps short of hold at
 # BC on the address pins of its FIFO macro.
+# Repair times the clock tree with the wire estimate, which puts the tree up to 58 ps later at BC
+# than extraction after routing does. A flop that drives an output then launches earlier than
+# repair assumed, which took frame_stats and decay below zero on their output ports at 20 ps, so
+# repair there aims 70 ps past zero.
+ifneq ($(filter $(DESIGN_NAME),cbd_frame_stats cbd_decay),)
+  export HOLD_SLACK_MARGIN ?= 70
+endif
 export HOLD_SLACK_MARGIN ?= 20
 
 ifndef NUM_CORES
