@@ -83,7 +83,7 @@ Flow settings
    * - ``MACRO_PLACE_HALO``, ``GDS_ALLOW_EMPTY``
      - ``2 2``, ``fake.*``
    * - ``HOLD_SLACK_MARGIN``
-     - 20 ps, for layout (see Layout results)
+     - 20 ps, and 70 ps for frame_stats and decay, for layout (see Hold after routing)
    * - ``POST_FINAL_REPORT_TCL``
      - ``syn/corner_report.tcl``, for layout
 
@@ -409,7 +409,7 @@ These rows are the current RTL:
 
 The small build took 12 minutes and the large one 29, one after the other on an otherwise idle machine.
 Both worst paths stay in the sorter, from its item register into the first stage of the record queue.
-No layout ran on this RTL.
+The unit layouts under Layout results are of this RTL.
 
 Reading the figures
 -------------------
@@ -440,10 +440,11 @@ Layout
 ------
 
 We lay out unit by unit through the whole stock flow: floorplan, placement, clock tree, global and
-detailed routing, and the final report with extraction. A unit of more than about 40,000 cells
-goes at the ``reduced`` size of ``syn/config.mk`` (4 links, a 4-entry window and a 16-entry delay
-line), because a layout of 60,000 cells on ASAP7 takes 18 GB and merge alone has 229,000 cells at
-the large size. Neither build is laid out whole.
+detailed routing, and the final report with extraction. ``cbd_top`` holds no logic of its own, only
+the unit instances and their wiring, so the eight runs below lay out every gate of the block. A unit
+of more than about 40,000 cells goes at the ``reduced`` size of ``syn/config.mk`` (4 links, a
+4-entry window and a 16-entry delay line), because a layout of 60,000 cells on ASAP7 takes 18 GB
+and merge alone has 229,000 cells at the large size. Neither whole build is laid out.
 
 .. list-table::
    :header-rows: 1
@@ -478,26 +479,30 @@ the large size. Neither build is laid out whole.
      - reduced
 
 ``make pnr`` runs the list of ``PNR_RUNS`` one at a time with ``PNR_CORES`` threads (4 by default),
-each from an empty folder ``build/pnr/<name>/`` with the flow's output in ``flow.log``. Only one
-layout may run on the machine at a time, because of its memory. After each run
-``syn/check_pnr.py`` reads the reports and prints one line. It fails the run when
+each from an empty folder ``build/pnr/<name>/`` with the flow's output in ``flow.log``. After each
+run ``syn/check_pnr.py`` reads the reports and prints one line, and ``make pnr`` fails if any run
+fails. A run fails when
 
-- the flow stopped before its final report, and then it prints the slack of the last stage that
-  timed the design,
+- the flow exits with an error, or stops before its final report, and then the check prints the
+  slack of the last stage that timed the design,
 - the detailed router reports unrouted nets or any DRC violation (``5_2_route.json`` or
   ``5_route_drc.rpt``),
-- ``6_corners.rpt`` is missing, holds a line it cannot read, or lacks setup or hold slack at WC or
-  BC,
-- any of these slacks is negative.
+- ``6_corners.rpt`` is missing, holds a line the check cannot read, or lacks setup or hold slack at
+  WC or BC,
+- any of these slacks is negative, which the check decides from the sign of the figure, so that
+  ``-0.000`` fails,
+- ``core_clock`` is missing from the report, or any clock has a period over 2222 ps,
+- the constraint check is missing or found an unclocked or unconstrained point.
 
 ``make pnr-check`` reads the reports of finished runs again without running the flow, and
 ``PNR_DIR`` points it at another folder of runs.
 
-The flow times both corners in one analysis and its reports give only the worse of the two. To get
-each corner on its own, ``syn/config.mk`` hooks ``syn/corner_report.tcl`` onto the end of the final
-report, where it writes the worst setup and hold path of each corner after extraction to
-``6_corners.rpt``. Run alone through the flow's ``run`` target, the script loads the final layout
-itself, which is how a layout made without the hook gets its report.
+The flow times both corners in one analysis and its reports give only the worse of the two.
+``syn/config.mk`` therefore hooks ``syn/corner_report.tcl`` onto the end of the final report. It
+writes the worst setup and hold path of each corner after extraction to ``6_corners.rpt``, with the
+slack to a femtosecond, then the period of every clock and the outcome of ``check_setup``, whose
+findings go to ``6_check_setup.rpt``. Run alone through the flow's ``run`` target, the script loads
+the final layout itself.
 
 .. code-block:: sh
 
@@ -535,23 +540,48 @@ their separate minimum and maximum values.
      - -50
      - 667
 
-The 120 ps is a lower bound of the insertion delay. We ran the ingress through CTS alone (the flow's
-``cts`` target with ``syn/config.mk``) and read ``report_clock_latency`` on its ``4_1_cts.odb``. Its
-1,986 flops sit behind four buffer levels and see the clock 125 to 161 ps late at BC and 207 to 261
-ps late at WC. The tree of the whole block, with over a million cells, is deeper, and OpenSTA takes
-one latency for both corners, so we take the BC minimum rounded down. An input is then never assumed
-to change later than it can, which keeps input hold safe. Output hold is the weaker side. The
-neighbour's capturing flop is assumed at 120 ps, while in the block it sits at about our own
-insertion delay, give or take the skew between the two branches. The 50 ps of the minimum output
-delay must then cover its hold time and that skew.
+The 120 ps was taken below the BC minimum of the ingress tree after CTS (125 to 161 ps at BC, 207 to
+261 ps at WC, 1,986 flops behind four buffer levels), where the tree is timed with the wire
+estimate. OpenSTA takes one latency for both corners. Without the virtual clock, every input that
+goes straight to a flop missed hold by the whole insertion delay and took a chain of hold buffers.
 
-Before this change the ports were timed against ``core_clock`` itself. Once the clock was
-propagated, an input that goes straight to a flop arrived 50 ps after the edge but was captured
-about 150 ps after it at BC, so hold repair put a chain of buffers on every such input. The CTS run
-of the ingress above was made on the old constraints and inserted 1,808 hold buffers, the dma ran
-out of buffers, and ctrl and frame_stats took 3,205 and 2,551. On the same ingress clock tree with
-the new constraints, the worst input hold path (``i_item_ready`` to ``u_out.rd_ptr_r``) has 140 ps
-of slack with those buffers still in place.
+Extraction after routing puts the trees earlier than the estimate does. ``report_clock_latency`` on
+the final layouts, over both corners, gives 63.6 to 137.6 ps at the flops of decay and 93.8 to 194.8
+ps in frame_stats. A neighbour on the earliest branch would then launch an input up to 56 ps before
+the port clock, so the input hold slack must keep that much in hand. The worst hold slack from an
+input to a flop at BC is 122.0 ps in decay and 128.6 ps in frame_stats, so both do.
+The earliest flops of ctrl (122.4 ps) and merge (125.4 ps) see the clock
+after the port clock, and the ingress tree starts at 97.2 ps, against 93.4 ps of input-to-flop hold
+slack at BC. The dma, acct and sorter layouts were not read this way.
+
+Output hold is the weaker side. The neighbour's capturing flop is assumed at 120 ps,
+while in the block it sits at about our own insertion delay, give or take the skew between the two
+branches. The 50 ps of the minimum output delay must then cover its hold time and that skew.
+
+Hold after routing
+~~~~~~~~~~~~~~~~~~
+
+Hold is repaired twice, after CTS and after global routing, and both times the clock tree is timed
+with the platform's wire estimate. After detailed routing the final report times it with extracted
+parasitics, which put the same tree earlier at BC. A register that drives an output port then
+launches earlier than repair assumed, while the port is still captured at the fixed
+``port_clock``. Input paths gain slack instead, and register-to-register paths see both ends move.
+On the layouts of 8873e8c, with a 20 ps margin everywhere, a frame_stats flop saw its clock at
+145.8 ps after global routing and at 99.7 ps after extraction, and between these two steps the
+worst output hold slack at BC fell by 57.6 ps in frame_stats and 37.5 ps in decay. Register paths
+moved by less than 20 ps.
+
+Repair therefore aims past zero by ``HOLD_SLACK_MARGIN``. It is 20 ps for most units, which also
+covers the few picoseconds that detailed routing takes from the address pins of the ingress FIFO
+macro. Frame_stats and decay drive most of their outputs straight from registers and missed hold
+at BC with 20 ps, by 1.423 ps (``state_r[10]`` to ``o_frame_done``) and 0.028 ps
+(``u_mult.o_result[20]`` to ``o_corr[20]``), so they use 70 ps. At 8873e8c the two took 490 and
+194 hold buffers after CTS, and now take 4,824 and 1,190. WC setup fell from 57.0 to 47.082 ps in
+frame_stats and from 502.2 to 479.600 ps in decay.
+
+The flow has no incremental detailed router, so hold cannot be repaired once more after routing. A
+second ``detailed_route`` after a repair on the extracted layout of frame_stats started from
+scratch, with about a million violations, and was stopped.
 
 Corner libraries
 ~~~~~~~~~~~~~~~~
@@ -570,17 +600,29 @@ is timed correctly only on its standard-cell part.
 Layout results
 ~~~~~~~~~~~~~~
 
-The ingress was laid out twice, both times before the port clock was added, so its ports were timed
-against ``core_clock`` itself and neither run has been repeated. The first run used the flow of
-``make pnr`` with the same config and unit list, before ``HOLD_SLACK_MARGIN`` was set, on the
-ingress before the lagging and stop cut logic. Its ``6_corners.rpt`` came from
-``syn/corner_report.tcl`` run alone on the final layout, and ``make pnr-check`` read it. The second
-run is ``make pnr PNR_RUNS=ingress:cbd_link_ingress:large`` on the final RTL, with the margin. Slack
-is after extraction, in ps. Cells are standard cells without fill.
+The layouts below were made on commit 5bfa76b, which has the RTL, SDC and flow settings of this
+revision. Each passes ``syn/check_pnr.py``: the flow ended without error, every net is routed, the router reports no DRC
+violation, no setup or hold slack is negative at WC or BC, both clocks have the 2222 ps period and
+the constraint check is clean. Each unit was laid out with ``make pnr PNR_RUNS=<its entry>`` at the
+default four threads, up to four layouts at a time, and a layout was paused while memory ran short.
+Plain ``make pnr`` has not run as one command on this revision. The detailed routing of
+the dma was stopped to free memory and then continued from its global-routing database with the
+same settings, outside ``make pnr``, and its report was read by the same check.
+
+The acct and sorter were not laid out again after the last change. Detailed routing of acct was
+killed for memory at 24.4 GB, 90% through its first pass with 8,481 violations, on a machine of
+23.5 GiB. The sorter was stopped in detailed routing to give its memory to the
+other layouts, and a second try from its global route was killed for memory beside the dma. Their rows come from ``make pnr`` on commit 8873e8c, whose
+RTL, SDC and settings for these two units are the ones above, read by the earlier check. That check
+gave slack to 0.1 ps and had neither the clock nor the constraint check, and it passed both.
+
+Slack is after extraction, in ps, as ``6_corners.rpt`` gives it. Cells are
+standard cells without fill, and hold buffers are those that repair inserted after CTS and after
+global routing.
 
 .. list-table::
    :header-rows: 1
-   :widths: 11 9 9 7 10 8 7 10 9 10 10
+   :widths: 11 9 9 7 10 9 9 9 9 9 11 9
 
    * - Run
      - Build
@@ -588,165 +630,119 @@ is after extraction, in ps. Cells are standard cells without fill.
      - Macros
      - Area (um^2)
      - Utilization
-     - DRC
      - WC setup
      - WC hold
      - BC setup
      - BC hold
+     - Hold buffers
+     - Peak memory (GB)
    * - ingress
      - large
-     - 7,113
+     - 12,299
      - 1
-     - 1,200
-     - 45%
-     - 0
-     - 733.1
-     - 17.3
-     - 814.2
-     - -7.7
-   * - ingress, with the margin
-     - large
-     - 9,027
-     - 1
-     - 1,429
-     - 46%
-     - 0
-     - 709.5
-     - 59.2
-     - 802.5
-     - 10.6
-
-The second ingress layout passes ``syn/check_pnr.py``: every net routed, no DRC violation, and no
-negative setup or hold slack at either corner. It took 61 minutes on a loaded machine. The first one
-was routed with every net and no DRC violation and met setup at both corners, but missed
-hold at BC by up to 7.7 ps on 10 endpoints (-71 ps in total). Every one of them is an address pin
-of the FIFO macro (``u_fifo_ram.g_macro.g_tile[0].g_64x64.u_macro``, ``waddr_in`` and ``raddr_in``)
-driven straight from ``wr_ptr_r`` or ``rd_ptr_r``, against a library hold time of 50 ps. Hold was
-repaired to 0.1 ps after global routing, and detailed routing then took the last few picoseconds,
-which is what the 20 ps margin in ``syn/config.mk`` is for. The worst setup path at both corners
-runs from ``i_rst_n`` to ``o_tready``, through the input and output budgets. The layout took 74 minutes, 62 of them in
-detailed routing, on a machine loaded with other jobs.
-
-Every other layout on the old constraints failed. The table gives the best figures of each, in ps
-over both corners after the last stage that timed the design, and the paragraphs below say how each
-run ended. The routing runs of decay and ctrl were stopped because they would not have ended in the
-time we had, not because the router gave up. Decay, ctrl and frame_stats are laid out on RTL that
-has not changed since, and the dma on the RTL of this revision.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 12 9 9 10 16 14 30
-
-   * - Run
-     - Build
-     - Attempts
-     - Cells
-     - Setup, hold
-     - Stage
-     - How the best run ended
+     - 1,883
+     - 43%
+     - 713.904
+     - 47.726
+     - 805.884
+     - 0.487
+     - 481, 24
+     - 4.8
    * - decay
      - large
-     - 5
-     - 20,918
-     - 519.0, 35.7
-     - global routing
-     - detailed routing stopped at 106 minutes, 7,923 violations after the first pass
+     - 22,778
+     - 0
+     - 2,150
+     - 30%
+     - 479.600
+     - 99.611
+     - 738.002
+     - 50.571
+     - 1,190, 84
+     - 9.0
    * - ctrl
      - large
+     - 29,878
+     - 0
+     - 4,119
+     - 43%
+     - 568.374
+     - 66.865
+     - 737.338
+     - 21.419
+     - 487, 0
+     - 10.1
+   * - dma
+     - large
+     - 54,834
      - 2
-     - 28,007
-     - 253.6, 31.1
-     - global routing
-     - detailed routing stopped in its second pass at 4,846 violations (6,559 after the first), 9.5 GB
+     - 7,944
+     - 43%
+     - 468.118
+     - 82.048
+     - 721.399
+     - 6.137
+     - 4,423, 12
+     - 15.9
+   * - merge
+     - reduced
+     - 42,954
+     - 0
+     - 5,654
+     - 44%
+     - 461.637
+     - 51.025
+     - 671.428
+     - 26.908
+     - 4,278, 0
+     - 12.6
+   * - acct (8873e8c)
+     - reduced
+     - 89,431
+     - 0
+     - 12,407
+     - 43%
+     - 453.1
+     - 50.2
+     - 1,005.2
+     - 23.0
+     - not kept
+     - over 24.4
    * - frame_stats
      - reduced
-     - 1
-     - 37,707
-     - 115.0, 34.8
-     - global routing
-     - lost in detailed routing with the shell that started it
-   * - dma
-     - large
-     - 1
-     - 33,917
-     - 488.8, -113.7
-     - clock tree
-     - hold repair stopped at the buffer limit after 7,011 buffers
+     - 44,697
+     - 0
+     - 5,026
+     - 45%
+     - 47.082
+     - 131.527
+     - 687.607
+     - 39.838
+     - 4,824, 607
+     - 11.7
+   * - sorter (8873e8c)
+     - reduced
+     - 114,006
+     - 0
+     - 15,726
+     - 42%
+     - 73.9
+     - 87.7
+     - 695.1
+     - 39.3
+     - not kept
+     - not kept
 
-Decay routes with far more violations than its size suggests. It has 20,918 cells in 2,040 um^2, but
-its multiplier needs 228,000 um of wire and 290,000 vias, and most violations are end-of-line keep-outs
-and shorts on M2 and M3. At 40% utilization the first pass of the detailed router ended with 12,417
-violations. At 28% utilization and place density 0.45 global routing had no overflow, but two runs
-were lost for memory in the first pass. The last run added two sites of padding on each side of every
-cell, which brought the first pass down to 7,923 violations and the second to 6,389 at 30% of its way.
-It was stopped there at 106 minutes with 7.3 GB in use, because the router would have needed hours
-more, if it converges at all.
+The thinnest margins are hold at BC on paths from a register to an output port, which is where the
+extracted tree is earlier than repair assumed (see Hold after routing). The ingress keeps 0.487 ps
+on ``u_out.o_valid`` to ``o_item_valid`` at the 20 ps margin, so a change to its output stage can
+take it below zero. The setup slack of frame_stats at WC (47.082 ps) is on the path from
+``i_stats`` into an adder of its counter bank, which carries the 667 ps input budget, and after
+global routing this path had only 0.58 ps.
 
-Ctrl was resumed from its global routing of the earlier attempt. Its first pass of detailed routing took
-47 minutes and ended with 6,559 violations, the same as before, and the second had 4,846 left at 40% of
-its way when it was stopped. Frame_stats (reduced) was not resumed.
-
-The clock tree of the dma has five levels to its 6,387 flops, while the macros sit two levels deep.
-After it, 5,082 endpoints missed hold, led by the read pointers of both rings and the write data of
-the list-mode buffer macro, and repair stopped at the flow's buffer limit with -113.7 ps left. Setup
-was met with 488.8 ps after placement. The minimum input delay of 50 ps did not include the clock
-insertion delay of the register that drives the input in the block, so every input that goes
-straight to a flop missed hold by that delay. The ctrl (3,205 hold buffers) and frame_stats (2,551)
-runs show the same effect on a smaller scale. This is what the port clock described above corrects.
-
-The dma and ctrl were then laid out again with the port clock, on the same RTL, with ``make pnr
-PNR_RUNS=dma:cbd_dma:large`` and ``make pnr PNR_RUNS=ctrl:cbd_ctrl:large``. Both passed the clock
-tree and global routing with hold met at both corners and no routing overflow. Neither finished
-detailed routing, so neither has a final report. The first pass of the dma ended with 6,419
-violations after 91 minutes at 11.5 GB, and ctrl had 2,002 at 70% of its first pass after 64 minutes
-at 9.3 GB, when both were stopped. The table gives
-the figures after global routing, in ps over both corners, and the hold buffers that CTS inserted on
-each constraint set. Minutes are wall time on a machine shared with other jobs. Global routing of
-the dma took 51 minutes, nearly all of it in pin access ahead of 13 seconds of routing, and the
-process used about one core of the four it was given.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 10 9 10 10 16 14 14 17
-
-   * - Run
-     - Build
-     - Cells
-     - Utilization
-     - Hold buffers at CTS, old and new constraints
-     - Stage
-     - Setup, hold
-     - Minutes, peak memory to that stage
-   * - dma
-     - large
-     - 38,086
-     - 43%
-     - 7,011 (not converged), 3,077
-     - global routing
-     - 534.1, 22.4
-     - 103, 1.2 GB
-   * - ctrl
-     - large
-     - 30,963
-     - 43%
-     - 3,205, 712
-     - global routing
-     - 525.2, 25.5
-     - 44, 1.1 GB
-
-The dma shows the limit of the port clock. Its own tree is deeper than the ingress tree the 120 ps
-came from, at 172 to 251 ps at BC and 276 to 353 ps at WC, so an input that goes straight to a flop
-is launched up to 183 ps ahead of the clock of that flop at WC and 81 ps ahead at BC. Before repair
-2,571 endpoints missed hold by up to 171.2 ps, led by ``u_fr_ring.rd_ptr_r`` from ``i_fr_cfg``.
-Repair now converged, but at least 1,756 of its 3,077 buffers sit on paths from inputs, with up to
-eight on one path. A single source latency cannot follow the tree at both corners. We checked with
-OpenSTA on the CTS database of the dma that ``set_input_delay -reference_pin`` on a flop clock pin
-makes an input launch from the propagated tree at each corner (206.5 ps at BC and 312.9 ps at WC for
-that pin), but no layout has been made with it.
-
-The reduced merge, acct and sorter have not been laid out, and ``make pnr`` has not run as a whole. Two
-layouts beside a whole-block synthesis and the test suite do not fit in 23 GB, so ``make pnr`` keeps to
-one at a time.
+A whole ``make pnr`` took nine and a half hours on eight cores at 8873e8c, one layout after the
+other. A single layout of merge, frame_stats, dma or acct needs from 11.7 GB to over 24 GB, so
+``make pnr`` keeps to one layout at a time.
 
 Gate-level simulation
 ---------------------

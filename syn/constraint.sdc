@@ -11,8 +11,10 @@ create_clock -name core_clock -period $clk_period $clk_port
 # core_clock gives way to the real tree. Without it every input that goes straight to a flop missed
 # hold by the whole insertion delay and took a hold buffer chain.
 # After CTS the ingress, our smallest tree (1,986 flops, four buffer levels), saw 125 to 161 ps at BC
-# and 207 to 261 ps at WC. We take 120 ps, below its BC minimum, because the tree of the block is at
-# least as deep and one value serves both corners. An input is then never assumed later than it can be.
+# and 207 to 261 ps at WC with the wire estimate. We take 120 ps, below its BC minimum, because one
+# value serves both corners. Extraction after routing puts trees earlier, down to 64 ps in decay, so
+# a neighbour can launch an input up to 56 ps before this clock, and input hold must keep that much
+# slack at BC.
 set tree_latency_min 120
 create_clock -name port_clock -period $clk_period
 set_clock_latency -source $tree_latency_min [get_clocks port_clock]

@@ -81,14 +81,15 @@ tree from the coverage run. The other targets run outside CI.
 | `make full-frames` | 1 ms frames at 8 Mcps on all 32 links of the large build, against the model | no |
 | `make model` | Murphi models (Debian package rumur) | no |
 | `make synth` | Synthesis and slow-corner timing on ASAP7 at 450 MHz | no |
-| `make pnr` | Layout of each unit through the stock flow, one at a time, each checked by `syn/check_pnr.py` (every net routed, no router DRC, no negative setup or hold slack at WC and BC) | no |
+| `make pnr` | Layout of each unit through the stock flow, one at a time, each checked by `syn/check_pnr.py` (the flow ends without error, every net routed, no router DRC, no negative setup or hold slack at WC and BC, clocks at 2222 ps, a clean constraint check) | no |
 | `make pnr-check` | Reads the reports of finished layouts again | no |
 | `make gate` | On the synthesized small build: `regs_strobe` in Icarus from X, then the singles scenario `dv/gate/gate_singles.scn` in Verilator on the netlist flattened into the gates of the platform's Liberty functions | no |
 
 The large build has about 1.28 million cells after synthesis and the small one about 576,000, so layout
 is done unit by unit: ingress, decay, ctrl and dma at the large build, and merge, acct, frame_stats and
 sorter at a reduced size (4 links, 4-entry window, 16-entry delay line), all from `syn/config.mk` and
-`syn/constraint.sdc`.
+`syn/constraint.sdc`. `cbd_top` holds only the unit instances and their wiring, so these eight layouts
+cover every gate of the block.
 
 ## Measured results
 
@@ -123,8 +124,14 @@ Figures are in cycles from simulation unless a unit is given. Each names the tar
 | Worst setup slack after synthesis, slow corner, 450 MHz, every unit of the large build alone | `make synth` | +126 ps (frame_stats) to +1,087 ps; on the current RTL sorter +364.4 ps (268,369 cells), ingress +773.5 ps, merge +603.2 ps, acct +941.7 ps, ctrl +1,063.2 ps, dma +847.2 ps |
 | Whole large build after synthesis, unit tops kept apart, slow corner, 450 MHz | `make synth` (`top_large`) | 1,276,363 cells, 72 macros, 177,399 um^2, worst slack +345.4 ps |
 | Whole small build after synthesis, unit tops kept apart, slow corner, 450 MHz | `make synth` (`top_small`) | 575,527 cells, 12 macros, 79,823 um^2, worst slack +434.7 ps |
-| Ingress layout (large build), after extraction, 9,027 cells | `make pnr` | passes: routed, no DRC violation, setup +709.5 ps (WC) and +802.5 ps (BC), hold +59.2 ps (WC) and +10.6 ps (BC), on the ingress before the held drops |
-| Decay, ctrl and dma layouts (large build) | `make pnr` | not passed, see known issues |
+| Layout, ingress (large), 12,299 cells, slack after extraction | `make pnr` (`ingress`) | passes: setup +713.904 ps (WC) and +805.884 ps (BC), hold +47.726 ps (WC) and +0.487 ps (BC) |
+| Layout, decay (large), 22,778 cells | `make pnr` (`decay`) | passes: setup +479.600 ps and +738.002 ps, hold +99.611 ps and +50.571 ps |
+| Layout, ctrl (large), 29,878 cells | `make pnr` (`ctrl`) | passes: setup +568.374 ps and +737.338 ps, hold +66.865 ps and +21.419 ps |
+| Layout, dma (large), 54,834 cells | `make pnr` (`dma`), routing continued from its global route | passes: setup +468.118 ps and +721.399 ps, hold +82.048 ps and +6.137 ps |
+| Layout, merge (reduced), 42,954 cells | `make pnr` (`merge`) | passes: setup +461.637 ps and +671.428 ps, hold +51.025 ps and +26.908 ps |
+| Layout, frame_stats (reduced), 44,697 cells | `make pnr` (`frame_stats`) | passes: setup +47.082 ps and +687.607 ps, hold +131.527 ps and +39.838 ps |
+| Layout, acct (reduced), 89,431 cells | `make pnr` (`acct`) at 8873e8c, earlier check | passed: setup +453.1 ps and +1,005.2 ps, hold +50.2 ps and +23.0 ps; not laid out again (known issue 18) |
+| Layout, sorter (reduced), 114,006 cells | `make pnr` (`sorter`) at 8873e8c, earlier check | passed: setup +73.9 ps and +695.1 ps, hold +87.7 ps and +39.3 ps; not laid out again (known issue 18) |
 | Gate-level `regs_strobe` on the small build netlist, from X | `make gate` (`--only reset`) | passes, 3,012 cycles, every control output known from the first edge out of reset, on older RTL (known issue 16) |
 | Gate-level `gate_singles` on the small build netlist (539,918 cells) in Verilator, flattened to the Liberty functions of the cells | `make gate` (`--only singles`) | passes, 24,040 cycles, 386 singles, 21 list-mode records and one frame against the model, on older RTL (known issue 16) |
 
@@ -237,25 +244,30 @@ Each line is a missed target, a failing check, a weakness or a feature not yet b
     types but not for the flop. The singles run needs 6.6 GB, measures neither latency nor coverage,
     and checks FIFO-full ticks against zero because the shell ties the FIFO probes off. Icarus runs
     register accesses only (1.6 cycles per second).
-17. `.ci/run` on a clean clone with an empty HOME took 24 minutes on a machine shared with one synthesis
-    run (coverage 8 minutes with lint, elab and formal beside it, formal 11, then mutants 8 and tests 5),
-    within the half-hour aim. It ran one commit before the last change to the testbench, and `make test`
-    on a clean clone after that change passed all 124 tests in 6 minutes. Earlier runs under two layouts
-    took up to 61 minutes, and `make formal` alone 21.
-18. Layout: only the ingress passes `make pnr` (routed, no DRC violation, no negative setup or hold slack
-    at WC and BC), and that layout is of the ingress before the held drops and before the port clock of
-    the SDC. The port clock (a virtual clock 120 ps late, as a neighbour on the same tree) made hold
-    repair converge: the dma needed 3,077 buffers instead of failing after 7,011, and ctrl 712 instead of
-    3,205. With it, the dma and ctrl (large) passed the clock tree and global routing with hold met at
-    both corners (dma setup +534.1 ps and hold +22.4 ps, ctrl +525.2 ps and +25.5 ps), but neither had
-    finished detailed routing. The dma's first routing pass ended with 6,419 violations after 91 minutes
-    at 11.5 GB, and ctrl had 2,002 at 70% of its first pass after 64 minutes, when both were stopped. One
-    latency cannot follow a tree at both corners, so the dma still spends about 1,700 buffers on input
-    hold. A per-corner launch from a flop of the tree (`set_input_delay -reference_pin`) was checked in
-    OpenSTA but not laid out. Earlier, decay failed five times in detailed routing (best: 7,923 violations
-    after the first pass) and frame_stats (reduced) once. The reduced merge, acct and sorter were not laid
-    out, `make pnr` has not run as a whole, and no layout ran on the current RTL. Best figures are in
-    the synthesis document.
+17. `.ci/run` on a clean clone with an empty HOME took 33 minutes on a machine shared with two layouts
+    (coverage 12 minutes with lint, elab and formal beside it, formal 17, then mutants 9 and tests 7),
+    over the half-hour aim. It ran on the commit before the last one, which changed only documents and
+    a comment in the SDC. Earlier runs under two layouts took up to 61 minutes, and `make formal` alone
+    21.
+18. Layout: `make pnr` is not shown to pass on this revision. Ingress, decay, ctrl, dma, merge and
+    frame_stats pass it, each run as `make pnr PNR_RUNS=<entry>`, several at once, so plain `make pnr`
+    has not run as one command (it took 9.5 hours at 8873e8c). Acct and sorter were not laid out
+    again after the last change, and their figures come from `make pnr` at 8873e8c, read by the
+    earlier check (slack to 0.1 ps, no clock or constraint check). Detailed routing of acct (reduced,
+    89,431 cells) was killed for memory at 24.4 GB, 90% through its first pass, so on a machine of
+    23.5 GiB `make pnr` can fail at acct. The sorter was stopped in detailed routing to free memory,
+    and its second try was killed for memory beside the dma. The dma was routed from its global route
+    after a stop for memory. Hold repair times the clock tree with the wire estimate, while extraction
+    puts it up to 58 ps earlier at BC, so register-to-output hold loses slack after repair.
+    Frame_stats and decay repair to a 70 ps margin for that reason, and the ingress keeps only
+    0.487 ps of BC hold on `o_item_valid` at 20 ps. The port clock's 120 ps is later than the
+    earliest extracted flop clock of decay (63.6 ps), frame_stats (93.8 ps) and ingress (97.2 ps), so
+    an input from a neighbour on an early branch is assumed up to 56 ps late. The input-to-flop hold
+    slack at BC covers it in those three, but the SDC does not model it, and dma, acct and sorter
+    were not read. The neighbour's capture for output hold is assumed at 120 ps, and the 50 ps minimum
+    output delay must cover its hold time and the skew between the two trees, which no layout checks.
+    The block is laid out unit by unit, merge, acct, frame_stats and sorter at the reduced size, and
+    neither whole build is laid out.
 19. Both whole builds meet 450 MHz at the slow corner after synthesis on the current RTL (small +434.7 ps,
     large +345.4 ps, the worst path of each in the sorter), but the margin is timing before placement
     and routing, and the sorter, merge and acct have never been laid out at full size.
