@@ -549,14 +549,14 @@ Extraction after routing puts the trees earlier than the estimate does. ``report
 the final layouts, over both corners, gives 63.6 to 137.6 ps at the flops of decay and 93.8 to 194.8
 ps in frame_stats. A neighbour on the earliest branch would then launch an input up to 56 ps before
 the port clock, so the input hold slack must keep that much in hand. The worst hold slack from an
-input to a flop at BC is 122.0 ps in decay and 128.6 ps in frame_stats, so both do.
-The earliest flops of ctrl (122.4 ps) and merge (125.4 ps) see the clock
-after the port clock, and the ingress tree starts at 97.2 ps, against 93.4 ps of input-to-flop hold
-slack at BC. The dma, acct and sorter layouts were not read this way.
+input to a flop at BC is 122.0 ps in decay and 128.6 ps in frame_stats, so both do. The earliest
+flops of ctrl (122.4 ps) and merge (125.4 ps) see the clock after the port clock, and the ingress
+tree starts at 97.2 ps, against 93.4 ps of input-to-flop hold slack at BC. The dma, acct and sorter
+layouts were not read this way.
 
-Output hold is the weaker side. The neighbour's capturing flop is assumed at 120 ps,
-while in the block it sits at about our own insertion delay, give or take the skew between the two
-branches. The 50 ps of the minimum output delay must then cover its hold time and that skew.
+Output hold is the weaker side. The neighbour's capturing flop is assumed at 120 ps, while in the
+block it sits at about our own insertion delay, give or take the skew between the two branches. The
+50 ps of the minimum output delay must then cover its hold time and that skew.
 
 Hold after routing
 ~~~~~~~~~~~~~~~~~~
@@ -573,11 +573,11 @@ moved by less than 20 ps.
 
 Repair therefore aims past zero by ``HOLD_SLACK_MARGIN``. It is 20 ps for most units, which also
 covers the few picoseconds that detailed routing takes from the address pins of the ingress FIFO
-macro. Frame_stats and decay drive most of their outputs straight from registers and missed hold
-at BC with 20 ps, by 1.423 ps (``state_r[10]`` to ``o_frame_done``) and 0.028 ps
-(``u_mult.o_result[20]`` to ``o_corr[20]``), so they use 70 ps. At 8873e8c the two took 490 and
-194 hold buffers after CTS, and now take 4,824 and 1,190. WC setup fell from 57.0 to 47.082 ps in
-frame_stats and from 502.2 to 479.600 ps in decay.
+macro. Frame_stats and decay missed hold at BC with 20 ps, on outputs driven straight from
+registers, by 1.423 ps (``state_r[10]`` to ``o_frame_done``) and 0.028 ps (``u_mult.o_result[20]``
+to ``o_corr[20]``), so they use 70 ps. At 8873e8c the two took 490 and 194 hold buffers after CTS,
+and now take 4,824 and 1,190. WC setup fell from 57.0 to 47.082 ps in frame_stats and from 502.2 to
+479.600 ps in decay.
 
 The flow has no incremental detailed router, so hold cannot be repaired once more after routing. A
 second ``detailed_route`` after a repair on the extracted layout of frame_stats started from
@@ -601,24 +601,25 @@ Layout results
 ~~~~~~~~~~~~~~
 
 The layouts below were made on commit 5bfa76b, which has the RTL, SDC and flow settings of this
-revision. Each passes ``syn/check_pnr.py``: the flow ended without error, every net is routed, the router reports no DRC
-violation, no setup or hold slack is negative at WC or BC, both clocks have the 2222 ps period and
-the constraint check is clean. Each unit was laid out with ``make pnr PNR_RUNS=<its entry>`` at the
-default four threads, up to four layouts at a time, and a layout was paused while memory ran short.
-Plain ``make pnr`` has not run as one command on this revision. The detailed routing of
-the dma was stopped to free memory and then continued from its global-routing database with the
-same settings, outside ``make pnr``, and its report was read by the same check.
+revision. Each passes ``syn/check_pnr.py``: the flow ended without error, every net is routed, the
+router reports no DRC violation, no setup or hold slack is negative at WC or BC, both clocks have
+the 2222 ps period and the constraint check is clean. Each unit was laid out with
+``make pnr PNR_RUNS=<its entry>`` at the default four threads, up to four layouts at a time, and a
+layout was paused while memory ran short. Plain ``make pnr`` has not run as one command on this
+revision. The detailed routing of the dma was stopped to free memory and then continued from its
+global-routing database with the same settings, outside ``make pnr``, and its report was read by the
+same check.
 
 The acct and sorter were not laid out again after the last change. Detailed routing of acct was
-killed for memory at 24.4 GB, 90% through its first pass with 8,481 violations, on a machine of
-23.5 GiB. The sorter was stopped in detailed routing to give its memory to the
-other layouts, and a second try from its global route was killed for memory beside the dma. Their rows come from ``make pnr`` on commit 8873e8c, whose
-RTL, SDC and settings for these two units are the ones above, read by the earlier check. That check
-gave slack to 0.1 ps and had neither the clock nor the constraint check, and it passed both.
+killed for memory at 24.4 GB, 90% through its first pass with 8,481 violations, on a machine of 23.5
+GiB. The sorter was stopped in detailed routing to give its memory to the other layouts, and a
+second try from its global route was killed for memory beside the dma. Their rows come from
+``make pnr`` on commit 8873e8c, whose RTL, SDC and settings for these two units are the ones above,
+read by the earlier check. That check gave slack to 0.1 ps and had neither the clock nor the
+constraint check, and it passed both.
 
-Slack is after extraction, in ps, as ``6_corners.rpt`` gives it. Cells are
-standard cells without fill, and hold buffers are those that repair inserted after CTS and after
-global routing.
+Slack is after extraction, in ps, as ``6_corners.rpt`` gives it. Cells are standard cells without
+fill, and hold buffers are those that repair inserted after CTS and after global routing.
 
 .. list-table::
    :header-rows: 1
@@ -733,12 +734,13 @@ global routing.
      - not kept
      - not kept
 
-The thinnest margins are hold at BC on paths from a register to an output port, which is where the
-extracted tree is earlier than repair assumed (see Hold after routing). The ingress keeps 0.487 ps
-on ``u_out.o_valid`` to ``o_item_valid`` at the 20 ps margin, so a change to its output stage can
-take it below zero. The setup slack of frame_stats at WC (47.082 ps) is on the path from
-``i_stats`` into an adder of its counter bank, which carries the 667 ps input budget, and after
-global routing this path had only 0.58 ps.
+The thinnest margins are hold at BC. The ingress keeps 0.487 ps from ``u_out.o_valid`` to the output
+``o_item_valid``, a register-to-output path where the extracted tree is earlier than repair assumed
+(see Hold after routing), so a change to its output stage can take it below zero at the 20 ps
+margin. The dma keeps 6.137 ps from ``u_lm_ring.buf_rd_r[6]`` to an address pin of its list-mode
+buffer macro. The setup slack of frame_stats at WC (47.082 ps) is on the path from ``i_stats`` into
+an adder of its counter bank, which carries the 667 ps input budget, and after global routing this
+path had only 0.58 ps.
 
 A whole ``make pnr`` took nine and a half hours on eight cores at 8873e8c, one layout after the
 other. A single layout of merge, frame_stats, dma or acct needs from 11.7 GB to over 24 GB, so
